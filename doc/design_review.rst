@@ -1,0 +1,134 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL by reviewers who had no part in
+it and worked from the requirements and the plan alone. A second reading of the
+plan and the requirements added DR-12 and DR-13. Each finding below was checked
+against the plan and the plan was changed as stated. The last column names the
+test or run that covers the finding and says whether it has been run on the
+design as it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - Label
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - The gating plan clocked only tint, cov and wgt while wgt wrote segment-0
+       weights into the eq weight RAM, CP-OFDM data crossed a gated tdec,
+       reports went to a gated llr and coefficient registers sat in a gated
+       fint. Every job would hang or lose data.
+     - critical
+     - eq is clocked from the first segment's solve, llr selects eq or tdec so
+       CP-OFDM bypasses tdec, reports travel in band, coefficient banks are
+       registers in cmd.
+     - Assertion per inter-unit stream in ``ckd_top`` (valid implies the
+       consumer's clock enable), on in every top-level test. Top-level test
+       ``coef_idle_then_job``. Formal property: not written yet.
+   * - DR-2
+     - The timing slope stopped in tint, so eq had nothing to restore the ramp
+       with and every RE kept a phase of θ·k (0.19 rad per subcarrier at 1 µs).
+     - critical
+     - The slope goes with the channel-read response and the weight segment
+       header to eq.
+     - Top-level case ``timing_1us_256qam`` against the model: not passing,
+       the detection units are not built.
+   * - DR-3
+     - Each position was stored with its own slope, so the phase between
+       positions held (θ₁ − θ₀)·k, up to 0.33 rad at PRB 272.
+     - high
+     - Pass 1 runs over all positions before any pass 2, giving one slope per
+       layer per job.
+     - Top-level case ``cfo_three_positions`` against the model: not passing,
+       the detection units are not built.
+   * - DR-4
+     - Frequency despreading came before ramp removal, so a port leaked into
+       its CDM partner at about sin α, near 20 dB of isolation at 0.5 µs.
+     - high
+     - In pass 2 ls rotates each layer's LS values by the job's slope before
+       despreading.
+     - Model accuracy test with two layers sharing a CDM group at 1 µs: not
+       written yet.
+   * - DR-5
+     - A reset in mid-traffic would strand an open write burst and outstanding
+       reads if the interconnect kept running; a fatal error could let a late
+       record land in reinitialised rings.
+     - high
+     - rst_ni is ARESETn of both AXI ports; an unexpected response is dropped
+       and flagged; a fatal error drains, writes no further record and sets
+       IDLE after the drain; disabling also drains.
+     - Top-level tests ``reset_mid_traffic``, ``lite_first_cycle``,
+       ``fatal_desc_error``, ``fatal_record_error``, ``unexpected_response``.
+   * - DR-6
+     - Held operands of unused lanes kept values from an earlier job and were
+       still summed, biasing a 2-antenna job that followed a 4×4 job.
+     - high
+     - Products of disabled lanes are forced to zero at adder inputs, with an
+       assertion.
+     - Case ``lanes_4x4_then_2x1`` against its solo run: not passing, the
+       detection units are not built.
+   * - DR-7
+     - An abort naming a job that had just finished could write a second
+       record or abort the next job; an abort in the same cycle as a read
+       error had no defined status.
+     - high
+     - Abort compares the stored ring index; a job commits when its last LLR
+       write response is counted; a later abort sets a status bit; BUS_ERROR
+       wins a same-cycle tie.
+     - Top-level tests ``abort_queued``, ``abort_running``, ``abort_miss``,
+       ``abort_read_error``; abort at the commit point needs a completing job
+       and is not passing yet.
+   * - DR-8
+     - The Gold start was taken from the PRB index, so every carrier with a
+       nonzero N_grid^start got every pilot wrong.
+     - high
+     - The descriptor carries N_grid^start and the jump target counts from
+       CRB 0, 15 jump stages.
+     - ckd_dmrs unit bench against py3gpp at the largest CRB; pilot monitor in
+       every top-level case with a nonzero carrier start.
+   * - DR-9
+     - A 32-byte rule on grid strides refused the packed 273-PRB row of
+       13,104 bytes, so the full-band job could not run.
+     - high
+     - Grid bases, strides and the sequence base need 4-byte alignment;
+       ckd_dma aligns each antenna on its own.
+     - ckd_dma unit bench with packed rows and every offset modulo 32;
+       top-level case ``full_band_uc1`` (not passing yet).
+   * - DR-10
+     - A 32-bit sequence RAM took one value per cycle while fill beats carry
+       eight, holding RREADY low for about 1,400 cycles.
+     - low
+     - Sequence RAM words are 256 bits, one fill beat per word.
+     - Not built yet: the sequence-RAM path comes with DFT-s-OFDM.
+   * - DR-11
+     - With one exponent per PRB and 16-bit mantissas, later LDL pivots at
+       30 dB kept only a few significant bits.
+     - advisory
+     - Each pivot and its reciprocal keep their own exponent.
+     - Model accuracy test at 30 dB with four layers (fixed against float);
+       RTL not built yet.
+   * - DR-12
+     - After a disable or a fatal error the plan left the fetched but unstarted
+       descriptors and the ring indices undefined, so a restart could run
+       stale jobs into reused buffers or silently lose them.
+     - high
+     - Queued jobs are discarded without records before IDLE is set and
+       DRING_CONS is set back to the oldest descriptor without a record.
+       Re-enabling fetches them again; rewriting the ring registers drops them
+       and zeroes both indices.
+     - Top-level tests ``disable_rewind`` and ``fatal_desc_error``.
+   * - DR-13
+     - A double-symbol position had no defined time. With pairs {3, 4} and
+       {10, 11}, symbol 7 is nearer the second pair by first symbol but ties
+       by midpoint, and derotating from symbol 3 instead of 3.5 leaves
+       0.056 rad at 500 Hz, an error floor near −25 dB.
+     - high
+     - A position's time is the midpoint of its symbols in half-symbol units,
+       used for the segment map, the CFO estimate and derotation.
+     - ckd_cmd_decode unit bench (segment ties); model case
+       ``double_symbol_cfo`` against the transmitted symbols; RTL detection
+       not built yet.

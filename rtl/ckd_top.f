@@ -1,0 +1,20 @@
+ckd_pkg.sv
+-F ckd_lib.f
+ckd_cmd_positions.sv
+ckd_cmd_decode.sv
+ckd_cmd_regs.sv
+ckd_cmd_ring.sv
+ckd_cmd_seq.sv
+ckd_cmd.sv
+ckd_dma.sv
+ckd_dmrs_jump_pkg.sv
+ckd_dmrs.sv
+ckd_ls.sv
+ckd_fint.sv
+ckd_tint.sv
+ckd_cov.sv
+ckd_wgt.sv
+ckd_eq.sv
+ckd_tdec.sv
+ckd_llr.sv
+ckd_top.sv
