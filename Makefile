@@ -1,22 +1,14 @@
 BUILD   ?= build
-PYENV   := $(BUILD)/pyenv
-export PYTHON := $(abspath $(PYENV))/bin/python
+export PYTHON := $(abspath build/pyenv)/bin/python
 TOP     := ckd_top
 TOP_F   := rtl/ckd_top.f
 JOBS    ?= $(shell nproc)
 
 UNIT_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)))
 
-.PHONY: all lint elab test unit-test pydeps clean
+.PHONY: all lint elab test unit-test clean
 
 all: lint elab test
-
-# python environment with the packages the model and benches import
-pydeps: $(PYENV)/.done
-$(PYENV)/.done: dv/requirements.txt
-	python3 -m venv --system-site-packages $(PYENV)
-	$(PYTHON) -m pip install --quiet --disable-pip-version-check -r dv/requirements.txt
-	touch $@
 
 include dv/model/Makefile.inc
 include dv/tb/Makefile.inc
@@ -32,10 +24,10 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
-unit-test: pydeps
+unit-test: model-deps
 	@dv/run_suite.sh $(UNIT_DIRS)
 
-test: pydeps
+test: model-deps
 	@dv/run_suite.sh model-test $(UNIT_DIRS) tb-test
 
 clean:

@@ -1,0 +1,215 @@
+#!/usr/bin/env python3
+"""Write the testbench case folders from the JSON case definitions."""
+
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import channel  # noqa: E402
+import descriptor  # noqa: E402
+import dmrs  # noqa: E402
+import image  # noqa: E402
+import layout  # noqa: E402
+import model  # noqa: E402
+
+DRING_BASE = 0x0001_0000
+CRING_BASE = 0x0002_0000
+GRID_BASE = 0x0010_0000
+LLR_BASE = 0x0800_0000
+SEQ_BASE = 0x0400_0000
+ROW_BYTES = 4 * 12 * 273
+DEFAULT_DIAG_LOAD = 4
+
+
+def default_scale(fields):
+    groups = fields.get("cdm_no_data", 2)
+    return int(round(2 ** 15 / np.sqrt(groups)))
+
+
+def make_job(fields, defaults):
+    merged = dict(defaults)
+    merged.update(fields)
+    layer_fields = merged.pop("layers", [{}])
+    job = descriptor.Job()
+    for key, value in merged.items():
+        if key in ("channel", "antenna_offsets", "grid"):
+            continue
+        if not hasattr(job, key):
+            raise KeyError(f"unknown job field {key}")
+        if isinstance(value, list):
+            value = [int(v, 0) if isinstance(v, str) else v for v in value]
+        elif isinstance(value, str):
+            value = int(value, 0)
+        setattr(job, key, value)
+    if "diag_load" not in merged:
+        job.diag_load = DEFAULT_DIAG_LOAD
+    if "dmrs_scale" not in merged:
+        job.dmrs_scale = default_scale(merged)
+    if "num_layers" not in merged:
+        job.num_layers = len(layer_fields)
+    for index, lf in enumerate(layer_fields):
+        lay = descriptor.Layer()
+        if "delta" not in lf:
+            group = lf.get("cdm_group", 0)
+            lf = dict(lf, delta=2 * group if job.dmrs_type2 else group)
+        for key, value in lf.items():
+            if not hasattr(lay, key):
+                raise KeyError(f"unknown layer field {key}")
+            setattr(lay, key, value)
+        job.layers[index] = lay
+    return job, merged
+
+
+class Allocator:
+    def __init__(self, start, align=4096):
+        self.next = start
+        self.align = align
+
+    def take(self, size):
+        base = self.next
+        self.next = (base + size + self.align - 1) // self.align * self.align
+        return base
+
+
+def place_job(job, merged, grids, llrs):
+    offsets = merged.get("antenna_offsets", [0] * descriptor.MAX_ANTENNAS)
+    if "symbol_stride" not in merged:
+        job.symbol_stride = ROW_BYTES
+    if "grid_base" not in merged:
+        size = job.symbol_stride * dmrs.SYMBOLS_PER_SLOT + 64
+        job.grid_base = [grids.take(size) + offsets[a] if a < job.num_antennas else 0
+                         for a in range(descriptor.MAX_ANTENNAS)]
+    if "llr_base" not in merged:
+        counts = [0] * descriptor.MAX_STREAMS
+        if descriptor.validate(job) == descriptor.ERR_NONE:
+            counts = model.stream_bytes(job)
+        job.llr_base = [llrs.take(max(counts[s], 32)) if s in job.streams() else 0
+                        for s in range(descriptor.MAX_STREAMS)]
+
+
+def write_sequences(memory, job, seqs, seed):
+    """Place the DMRS sequence image of a DFT-s-OFDM job; returns the sequence values."""
+    count = len(layout.build(job).dmrs_symbols())
+    images = channel.sequence_image(job, count, seed)
+    stride = 4 * 6 * job.prb_count + 4
+    job.seq_stride = stride
+    job.seq_base = seqs.take(stride * count) + 4
+    for number, values in enumerate(images):
+        memory.write_i16(job.seq_base + number * stride, values)
+    return channel.sequence_values(images)
+
+
+def write_grid(memory, job, merged, seed, sequences=None):
+    kind = merged.get("grid", "signal")
+    cfg = channel.ChannelConfig.from_dict(merged.get("channel", {}))
+    if kind == "signal":
+        y, _, _, _ = channel.receive(job, cfg, seed, sequences)
+        gi, gq = channel.quantize(y)
+    elif kind == "zero":
+        shape = (job.num_antennas, dmrs.SYMBOLS_PER_SLOT, 12 * 273)
+        gi = np.zeros(shape, dtype=np.int64)
+        gq = np.zeros(shape, dtype=np.int64)
+    elif kind == "saturated":
+        cfg.amplitude = 1e6
+        y, _, _, _ = channel.receive(job, cfg, seed, sequences)
+        gi, gq = channel.quantize(y)
+    else:
+        raise ValueError(f"unknown grid kind {kind}")
+    first = 12 * job.prb_start
+    count = 12 * job.prb_count
+    for a in range(job.num_antennas):
+        for l in range(job.symbol_start, job.symbol_start + job.symbol_count):
+            values = np.empty(2 * count, dtype=np.int64)
+            values[0::2] = gi[a, l, first:first + count]
+            values[1::2] = gq[a, l, first:first + count]
+            memory.write_i16(job.grid_base[a] + l * job.symbol_stride + 4 * first, values)
+
+
+def build_case(definition):
+    seed = definition.get("seed", 1)
+    defaults = definition.get("defaults", {})
+    ring_log2 = max(4, int(np.ceil(np.log2(len(definition["jobs"]) + 1))))
+    dring_log2 = definition.get("dring_log2", ring_log2)
+    cring_log2 = definition.get("cring_log2", ring_log2)
+    memory = image.Image()
+    grids = Allocator(GRID_BASE)
+    llrs = Allocator(LLR_BASE)
+    seqs = Allocator(SEQ_BASE)
+    jobs = []
+    for index, fields in enumerate(definition["jobs"]):
+        job, merged = make_job(fields, defaults)
+        if "tag" not in merged:
+            job.tag = 0x1000 + index
+        place_job(job, merged, grids, llrs)
+        if descriptor.validate(job) == descriptor.ERR_NONE:
+            sequences = None
+            if job.dfts:
+                sequences = write_sequences(memory, job, seqs, seed * 1000 + index)
+            write_grid(memory, job, merged, seed * 1000 + index, sequences)
+        slot = index % (1 << dring_log2)
+        memory.write(DRING_BASE + slot * descriptor.DESC_BYTES, descriptor.pack(job))
+        jobs.append(job)
+    if len(jobs) > (1 << dring_log2):
+        raise ValueError("more jobs than ring entries")
+    slot_ready = definition.get("slot_ready", max(j.slot_seq for j in jobs))
+    config = model.Config(DRING_BASE, dring_log2, CRING_BASE, cring_log2, len(jobs), slot_ready,
+                          model.coefficient_writes(model.coefficient_banks()))
+    return memory, config, seed
+
+
+def write_case(out, memory, config, seed, outcome):
+    out.mkdir(parents=True, exist_ok=True)
+    lines = [
+        f"dring_base {config.dring_base:#x}",
+        f"dring_log2 {config.dring_log2}",
+        f"cring_base {config.cring_base:#x}",
+        f"cring_log2 {config.cring_log2}",
+        f"jobs {config.jobs}",
+        f"slot_ready {config.slot_ready:#x}",
+    ]
+    for (bank, fir_set, tap), value in sorted(config.coef.items()):
+        lines.append(f"coef {bank} {fir_set} {tap} {value}")
+    for job, stream, base, size in outcome.regions:
+        lines.append(f"region {job} {stream} {base:#x} {size}")
+    lines.append(f"seed {seed}")
+    (out / "config.txt").write_text("\n".join(lines) + "\n")
+    memory.save(out / "mem.hex")
+    outcome.llr.save(out / "expect_llr.hex", with_mask=True)
+    with open(out / "expect_records.txt", "w") as handle:
+        for r in outcome.records:
+            parts = [f"tag {r['tag']:#x}", f"status {r['status']}", f"error {r['error']}",
+                     "bytes " + " ".join(str(b) for b in r["bytes"])]
+            for key in ("sinr", "rsrp", "timing", "cfo"):
+                parts.append(key + " " + " ".join(str(v) for v in r[key]))
+            handle.write(" ".join(parts) + "\n")
+    with open(out / "pilots.txt", "w") as handle:
+        for t in outcome.pilots:
+            handle.write(f"{t[0]} {t[1]} {t[2]} {t[3]} {t[4]:x} {t[5]:x} {t[6]:x} {t[7]:x}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cases", required=True, type=pathlib.Path)
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("names", nargs="*")
+    args = parser.parse_args()
+    paths = sorted(args.cases.glob("*.json"))
+    if args.names:
+        paths = [p for p in paths if p.stem in args.names]
+    if not paths:
+        sys.exit(f"no case definitions in {args.cases}")
+    for path in paths:
+        definition = json.loads(path.read_text())
+        memory, config, seed = build_case(definition)
+        outcome = model.run(memory, config)
+        write_case(args.out / path.stem, memory, config, seed, outcome)
+        print(f"{path.stem}: {config.jobs} jobs, {len(outcome.pilots)} pilot transfers")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,73 @@
+import pathlib
+import subprocess
+import sys
+
+import pytest
+
+MODEL = pathlib.Path(__file__).resolve().parents[1]
+CASES = MODEL.parent / "tests" / "cases"
+
+
+@pytest.fixture(scope="module")
+def generated(tmp_path_factory):
+    out = tmp_path_factory.mktemp("cases")
+    subprocess.run([sys.executable, str(MODEL / "gen_cases.py"), "--cases", str(CASES),
+                    "--out", str(out)], check=True, capture_output=True)
+    return out
+
+
+def _read_config(folder):
+    regions = []
+    keys = set()
+    for line in (folder / "config.txt").read_text().splitlines():
+        parts = line.split()
+        keys.add(parts[0])
+        if parts[0] == "region":
+            regions.append((int(parts[1]), int(parts[2]), int(parts[3], 16), int(parts[4])))
+        if parts[0] == "jobs":
+            jobs = int(parts[1])
+    return keys, regions, jobs
+
+
+@pytest.mark.parametrize("name", sorted(p.stem for p in CASES.glob("*.json")))
+def test_case_files_agree(generated, name):
+    folder = generated / name
+    keys, regions, jobs = _read_config(folder)
+    assert {"dring_base", "dring_log2", "cring_base", "cring_log2", "jobs", "slot_ready",
+            "coef", "seed"} <= keys
+    records = (folder / "expect_records.txt").read_text().splitlines()
+    assert len(records) == jobs
+    expected_bytes = {}
+    for index, line in enumerate(records):
+        fields = line.split()
+        status = int(fields[3])
+        counts = [int(v) for v in fields[7:11]]
+        for stream, count in enumerate(counts):
+            if count:
+                expected_bytes[index, stream] = count
+        if status != 0:
+            assert counts == [0, 0, 0, 0]
+    assert {(job, stream): size for job, stream, _, size in regions if size} == expected_bytes
+    covered = set()
+    for _, _, base, size in regions:
+        assert base % 32 == 0
+        covered.update(range(base, base + size))
+    masked = 0
+    for line in (folder / "expect_llr.hex").read_text().splitlines():
+        address, mask, data = line.split()
+        address = int(address, 16)
+        mask = int(mask, 16)
+        assert len(data) == 64 and address % 32 == 0
+        for b in range(32):
+            if mask >> b & 1:
+                assert address + b in covered
+                masked += 1
+    assert masked == len(covered)
+    for line in (folder / "pilots.txt").read_text().splitlines():
+        fields = line.split()
+        assert len(fields) == 8
+        assert int(fields[0]) < jobs
+        assert all(int(c, 16) in (0, 4, 5, 6, 7) for c in fields[4:])
+    for line in (folder / "mem.hex").read_text().splitlines():
+        address, data = line.split()
+        assert int(address, 16) % 32 == 0 and len(data) == 64
