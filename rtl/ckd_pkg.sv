@@ -261,6 +261,11 @@ package ckd_pkg;
   localparam int unsigned NumIrqCauses = 4;
 
   localparam int unsigned RingLog2Max = 15;
+  localparam int unsigned DringBaseAlignBits = 8;
+  localparam int unsigned CringBaseAlignBits = 6;
+  localparam int unsigned CounterClearBit = 0;
+  localparam int unsigned GridAlignBytes = 4;
+  localparam int unsigned LlrAlignBytes = 32;
 
   // axi read ids, one per client
   localparam int unsigned ReadIdDesc = 0;
@@ -545,8 +550,9 @@ package ckd_pkg;
   } chan_req_t;
 
   typedef struct packed {
-    logic [MaxLayers-1:0][31:0] rsrp;
+    logic [MaxLayers-1:0][47:0] rsrp;
     logic [MaxLayers-1:0][31:0] cfo;
+    logic [MaxLayers-1:0][39:0] sinr;
   } report_sums_t;
 
   typedef struct packed {
@@ -565,7 +571,7 @@ package ckd_pkg;
     logic [MaxLayers-1:0][5:0] w_exp;
     logic [MaxLayers-1:0][15:0] inv_beta;
     logic [MaxLayers-1:0][5:0] inv_beta_exp;
-    logic [MaxLayers-1:0][15:0] sinr;
+    logic [MaxLayers-1:0][23:0] sinr;
     phase16_t [MaxLayers-1:0] cfo;
     logic header;
     slope_t slope;
@@ -574,15 +580,16 @@ package ckd_pkg;
     logic last;
   } weights_t;
 
-  // eq to llr (or tdec), one RE position
+  // eq to llr (or tdec), one RE position; sums and slope ride on the last
   typedef struct packed {
     cplx16_t [MaxLayers-1:0] x;
-    logic [MaxLayers-1:0][15:0] sinr;
+    logic [MaxLayers-1:0][23:0] sinr;
     symbol_t symbol;
     logic data;
     logic last_of_symbol;
     logic last_of_job;
-    report_t report;
+    report_sums_t sums;
+    slope_t slope;
   } eq_t;
 
   // llr to dma: each enabled layer's qm bytes, packed per stream by ckd_dma

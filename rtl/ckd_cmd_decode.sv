@@ -1,0 +1,561 @@
+module ckd_cmd_decode
+  import ckd_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic valid_i,
+    // reserved bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input desc_t desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ring_index_t ring_index_i,
+
+    output logic   valid_o,
+    output job_t   job_o,
+    output error_e error_o
+);
+
+  // positions and checks, symbol map, byte counts
+  localparam int unsigned DecodeLatency = 3;
+
+  localparam int unsigned NumErrors = 16;
+  localparam int unsigned QmSumWidth = 6;
+  localparam int unsigned RePerPrbWidth = 8;
+  localparam int unsigned PrbQmWidth = PrbWidth + QmSumWidth;
+  localparam int unsigned BytesWidth = PrbQmWidth + RePerPrbWidth;
+  localparam int unsigned Time2Width = SymbolWidth + 1;
+  localparam int unsigned MaxSlotNumber = SlotsPerFrame - 1;
+  localparam int unsigned MaxCovGroupLog2 = 4;
+  localparam int unsigned GridAlignBits = 2;
+  localparam int unsigned LlrAlignBits = 5;
+  localparam int unsigned DftsCdmNoData = 2;
+  localparam int unsigned Type1CdmGroups = 2;
+  localparam int unsigned Type2CdmGroups = 3;
+
+  localparam logic [SymbolWidth:0] SlotEnd = (SymbolWidth + 1)'(SymbolsPerSlot);
+  localparam logic [PrbWidth:0] CarrierEnd = (PrbWidth + 1)'(CarrierPrbs);
+
+  typedef logic [NumErrors:1] error_flags_t;
+  typedef logic [QmSumWidth-1:0] qm_sum_t;
+
+  // PRB counts of the form 2^a 3^b 5^c, built at elaboration
+  function automatic logic [2**PrbWidth-1:0] smooth_counts();
+    smooth_counts = '0;
+    for (int unsigned count = 1; count < 2 ** PrbWidth; count++) begin
+      int unsigned rest;
+      rest = count;
+      while (rest % 2 == 0) rest = rest / 2;
+      while (rest % 3 == 0) rest = rest / 3;
+      while (rest % 5 == 0) rest = rest / 5;
+      smooth_counts[count] = (rest == 1);
+    end
+  endfunction
+
+  localparam logic [2**PrbWidth-1:0] SmoothCounts = smooth_counts();
+
+  function automatic logic valid_qm(input logic [3:0] qm);
+    return qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8};
+  endfunction
+
+  // stage 1: position table, masks and rule checks. desc_i must come straight
+  // from a register, because this stage decodes it without an input register.
+  logic [SymbolWidth:0] allocation_end;
+  logic [SymbolWidth:0] duration;
+  logic symbols_ok;
+  logic table_found;
+  logic [2:0] table_count;
+  symbol_t [MaxPositions-1:0] table_symbol;
+  logic dmrs_ok;
+  logic positions_ok;
+  symbol_t origin;
+
+  assign allocation_end = desc_i.symbol_start + desc_i.symbol_count;
+  assign symbols_ok = (desc_i.symbol_count != '0) && (allocation_end <= SlotEnd);
+  assign duration = desc_i.mapping_type_b ? {1'b0, desc_i.symbol_count} : allocation_end;
+
+  ckd_cmd_positions u_positions (
+      .mapping_type_b_i      (desc_i.mapping_type_b),
+      .double_symbol_i       (desc_i.double_symbol),
+      .typea_pos3_i          (desc_i.typea_pos3),
+      .additional_positions_i(desc_i.additional_positions),
+      .duration_i            (duration),
+      .found_o               (table_found),
+      .count_o               (table_count),
+      .symbol_o              (table_symbol)
+  );
+
+  assign origin = desc_i.mapping_type_b ? desc_i.symbol_start : '0;
+
+  // every dmrs symbol must lie inside the allocation
+  logic inside_ok;
+
+  always_comb begin
+    logic [SymbolWidth:0] position_first;
+    logic [SymbolWidth:0] position_end;
+    inside_ok = 1'b1;
+    for (int position = 0; position < MaxPositions; position++) begin
+      position_first = {1'b0, origin} + {1'b0, table_symbol[position]};
+      position_end = position_first + {{SymbolWidth{1'b0}}, 1'b1} +
+          {{SymbolWidth{1'b0}}, desc_i.double_symbol};
+      if ((position < int'(table_count)) &&
+          ((position_first < {1'b0, desc_i.symbol_start}) || (position_end > allocation_end))) begin
+        inside_ok = 1'b0;
+      end
+    end
+  end
+
+  // type A with l0 = 3 has an entry for three added positions but may not use it
+  assign dmrs_ok = table_found && inside_ok &&
+      !(!desc_i.mapping_type_b && desc_i.typea_pos3 && (desc_i.additional_positions == 2'd3));
+  assign positions_ok = symbols_ok && dmrs_ok;
+
+  // lane masks
+  logic [MaxLayers-1:0] layer_enable;
+  logic [MaxAntennas-1:0] antenna_enable;
+  logic [MaxStreams-1:0] stream_enable;
+  qm_sum_t [MaxStreams-1:0] qm_sum;
+
+  always_comb begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      layer_enable[layer] = desc_i.num_layers > 3'(layer);
+    end
+    for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+      antenna_enable[antenna] = desc_i.num_antennas > 3'(antenna);
+    end
+    for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+      stream_enable[stream] = 1'b0;
+      qm_sum[stream] = '0;
+      for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+        if (layer_enable[layer] && (desc_i.layer[layer].stream == 2'(stream))) begin
+          stream_enable[stream] = 1'b1;
+          qm_sum[stream] = qm_sum[stream] + QmSumWidth'(desc_i.layer[layer].qm);
+        end
+      end
+    end
+  end
+
+  // rule checks, one flag per code
+  error_flags_t error_flags;
+  logic [PrbWidth:0] prb_end;
+  logic [1:0] cdm_groups;
+  logic layer_qm_bad;
+  logic stream_qm_bad;
+  logic cdm_layer_bad;
+  logic bpsk_used;
+  logic grid_misaligned;
+  logic llr_misaligned;
+
+  assign prb_end = desc_i.prb_start + desc_i.prb_count;
+  assign cdm_groups = desc_i.dmrs_type2 ? 2'(Type2CdmGroups) : 2'(Type1CdmGroups);
+
+  logic [MaxLayers-1:0][2:0] group_delta;
+
+  always_comb begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      group_delta[layer] = desc_i.dmrs_type2 ? {desc_i.layer[layer].cdm_group, 1'b0} :
+          {1'b0, desc_i.layer[layer].cdm_group};
+    end
+  end
+
+  always_comb begin
+    layer_qm_bad = 1'b0;
+    stream_qm_bad = 1'b0;
+    cdm_layer_bad = 1'b0;
+    bpsk_used = 1'b0;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      layer_qm_bad |= layer_enable[layer] && !valid_qm(desc_i.layer[layer].qm);
+      bpsk_used |= layer_enable[layer] && (desc_i.layer[layer].qm == 4'd1);
+      cdm_layer_bad |= layer_enable[layer] &&
+          ((desc_i.layer[layer].cdm_group >= desc_i.cdm_no_data) ||
+           (desc_i.layer[layer].delta != group_delta[layer]));
+      for (int unsigned other = layer + 1; other < MaxLayers; other++) begin
+        stream_qm_bad |= layer_enable[layer] && layer_enable[other] &&
+            (desc_i.layer[other].stream == desc_i.layer[layer].stream) &&
+            (desc_i.layer[other].qm != desc_i.layer[layer].qm);
+      end
+    end
+  end
+
+  always_comb begin
+    grid_misaligned = desc_i.symbol_stride[GridAlignBits-1:0] != '0;
+    for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+      grid_misaligned |= antenna_enable[antenna] &&
+          (desc_i.grid_base[antenna][GridAlignBits-1:0] != '0);
+    end
+    grid_misaligned |= desc_i.dfts && ((desc_i.seq_base[GridAlignBits-1:0] != '0) ||
+                                        (desc_i.seq_stride[GridAlignBits-1:0] != '0));
+  end
+
+  always_comb begin
+    llr_misaligned = 1'b0;
+    for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+      llr_misaligned |= stream_enable[stream] && (desc_i.llr_base[stream][LlrAlignBits-1:0] != '0);
+    end
+  end
+
+  always_comb begin
+    error_flags = '0;
+    error_flags[ErrSlotNumber] = desc_i.slot_number > 5'(MaxSlotNumber);
+    error_flags[ErrCarrierStart] = desc_i.carrier_start > CrbWidth'(MaxCarrierStart);
+    error_flags[ErrPrbRange] = (desc_i.prb_count == '0) || (prb_end > CarrierEnd);
+    error_flags[ErrSymbols] = !symbols_ok;
+    error_flags[ErrDmrsConfig] = !dmrs_ok;
+    error_flags[ErrLayersAntennas] = (desc_i.num_layers == '0) ||
+        (desc_i.num_layers > 3'(Cfg.NumLayers)) || (desc_i.num_antennas == '0) ||
+        (desc_i.num_antennas > 3'(Cfg.NumAntennas)) || (desc_i.num_layers > desc_i.num_antennas);
+    error_flags[ErrModulation] = layer_qm_bad;
+    error_flags[ErrStreamModulation] = stream_qm_bad;
+    error_flags[ErrCdmGroup] = (desc_i.cdm_no_data == '0) ||
+        (desc_i.cdm_no_data > cdm_groups) || cdm_layer_bad;
+    error_flags[ErrBpskCpOfdm] = !desc_i.dfts && bpsk_used;
+    error_flags[ErrDftsLayers] = desc_i.dfts && (desc_i.num_layers > 3'd1);
+    error_flags[ErrDftsDataInDmrs] = desc_i.dfts &&
+        (desc_i.dmrs_type2 || (desc_i.cdm_no_data != 2'(DftsCdmNoData)));
+    error_flags[ErrDftsPrbCount] = desc_i.dfts && !SmoothCounts[desc_i.prb_count];
+    error_flags[ErrCovGroup] = desc_i.cov_group_log2 > 3'(MaxCovGroupLog2);
+    error_flags[ErrGridAlign] = grid_misaligned;
+    error_flags[ErrLlrAlign] = llr_misaligned;
+  end
+
+  // field copy and positions
+  job_t job_next_s1;
+
+  always_comb begin
+    job_next_s1 = '0;
+    job_next_s1.tag = desc_i.tag;
+    job_next_s1.ring_index = ring_index_i;
+    job_next_s1.slot_seq = desc_i.slot_seq;
+    job_next_s1.end_of_slot = desc_i.end_of_slot;
+    job_next_s1.irq = desc_i.irq;
+    job_next_s1.slot_number = desc_i.slot_number;
+    job_next_s1.carrier_start = desc_i.carrier_start;
+    job_next_s1.prb_start = desc_i.prb_start;
+    job_next_s1.prb_count = desc_i.prb_count;
+    job_next_s1.symbol_start = desc_i.symbol_start;
+    job_next_s1.symbol_count = desc_i.symbol_count;
+    job_next_s1.mapping_type_b = desc_i.mapping_type_b;
+    job_next_s1.dmrs_type2 = desc_i.dmrs_type2;
+    job_next_s1.double_symbol = desc_i.double_symbol;
+    job_next_s1.cdm_scramble_en = desc_i.cdm_scramble_en;
+    job_next_s1.cdm_no_data = desc_i.cdm_no_data;
+    job_next_s1.dmrs_scale = desc_i.dmrs_scale;
+    job_next_s1.num_layers = desc_i.num_layers;
+    job_next_s1.num_antennas = desc_i.num_antennas;
+    job_next_s1.layer_enable = layer_enable;
+    job_next_s1.antenna_enable = antenna_enable;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      job_next_s1.layer[layer].stream = desc_i.layer[layer].stream;
+      job_next_s1.layer[layer].qm = desc_i.layer[layer].qm;
+      job_next_s1.layer[layer].cdm_group = desc_i.layer[layer].cdm_group;
+      job_next_s1.layer[layer].delta = desc_i.layer[layer].delta;
+      job_next_s1.layer[layer].wf_neg = desc_i.layer[layer].wf_neg;
+      job_next_s1.layer[layer].wt_neg = desc_i.layer[layer].wt_neg;
+      job_next_s1.layer[layer].nscid = desc_i.layer[layer].nscid;
+      job_next_s1.layer[layer].nid0 = desc_i.layer[layer].nid0;
+      job_next_s1.layer[layer].nid1 = desc_i.layer[layer].nid1;
+    end
+    job_next_s1.stream_enable = stream_enable;
+    job_next_s1.dfts = desc_i.dfts;
+    job_next_s1.cov_group_log2 = desc_i.cov_group_log2;
+    job_next_s1.diag_load = desc_i.diag_load;
+    job_next_s1.fir_bank = desc_i.fir_bank;
+    job_next_s1.grid_base = desc_i.grid_base;
+    job_next_s1.symbol_stride = desc_i.symbol_stride;
+    job_next_s1.seq_base = desc_i.seq_base;
+    job_next_s1.seq_stride = desc_i.seq_stride;
+    job_next_s1.llr_base = desc_i.llr_base;
+
+    // positions only when the symbol and dmrs rules pass
+    job_next_s1.num_positions = positions_ok ? table_count : '0;
+    for (int unsigned position = 0; position < MaxPositions; position++) begin
+      if (positions_ok && (table_count > 3'(position))) begin
+        job_next_s1.position_symbol[position] = origin + table_symbol[position];
+        job_next_s1.position_time2[position] = {
+          origin + table_symbol[position], desc_i.double_symbol
+        };
+      end
+    end
+  end
+
+  logic valid_s1;
+  job_t job_s1;
+  error_flags_t error_flags_s1;
+  qm_sum_t [MaxStreams-1:0] qm_sum_s1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      job_s1 <= job_next_s1;
+      error_flags_s1 <= error_flags;
+      qm_sum_s1 <= qm_sum;
+    end
+  end
+
+  // stage 2: symbol map, data REs per PRB, error code
+  logic [SymbolWidth:0] allocation_end_s1;
+  logic dmrs_has_data;
+  logic [3:0] dmrs_data_res;
+  logic [Time2Width:0] boundary[MaxPositions];
+  job_symbol_t [SymbolsPerSlot-1:0] symbol_map;
+  logic [SymbolWidth-1:0] plain_symbols;
+  logic [2:0] dmrs_data_symbols;
+  logic [RePerPrbWidth-1:0] re_per_prb;
+
+  assign allocation_end_s1 = job_s1.symbol_start + job_s1.symbol_count;
+  assign dmrs_has_data = job_s1.dmrs_type2 ? (job_s1.cdm_no_data < 2'(Type2CdmGroups)) :
+      (job_s1.cdm_no_data < 2'(Type1CdmGroups));
+
+  // REs of the cdm groups at and above cdm_no_data
+  always_comb begin
+    case ({
+      job_s1.dmrs_type2, job_s1.cdm_no_data
+    })
+      3'b0_00: dmrs_data_res = 4'd12;
+      3'b0_01: dmrs_data_res = 4'd6;
+      3'b1_00: dmrs_data_res = 4'd12;
+      3'b1_01: dmrs_data_res = 4'd8;
+      3'b1_10: dmrs_data_res = 4'd4;
+      default: dmrs_data_res = 4'd0;
+    endcase
+  end
+
+  // a data symbol past the midpoint between two positions belongs to the later
+  // one; a tie stays with the earlier
+  always_comb begin
+    boundary[0] = '0;
+    for (int unsigned position = 1; position < MaxPositions; position++) begin
+      boundary[position] = job_s1.position_time2[position-1] + job_s1.position_time2[position];
+    end
+  end
+
+  always_comb begin
+    plain_symbols = '0;
+    dmrs_data_symbols = '0;
+    for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
+      logic allocated;
+      logic first_hit;
+      logic second_hit;
+      position_t dmrs_position;
+      position_t segment;
+
+      allocated = (job_s1.symbol_start <= symbol_t'(symbol)) &&
+          (allocation_end_s1 > (SymbolWidth + 1)'(symbol));
+      first_hit = 1'b0;
+      second_hit = 1'b0;
+      dmrs_position = '0;
+      segment = '0;
+      for (int unsigned position = 0; position < MaxPositions; position++) begin
+        logic used;
+        used = job_s1.num_positions > 3'(position);
+        if (used && (job_s1.position_symbol[position] == symbol_t'(symbol))) begin
+          first_hit = 1'b1;
+          dmrs_position |= position_t'(position);
+        end
+        if (used && job_s1.double_symbol && (symbol > 0) &&
+            (job_s1.position_symbol[position] == symbol_t'(symbol - 1))) begin
+          second_hit = 1'b1;
+          dmrs_position |= position_t'(position);
+        end
+        if (used && (position > 0) && ((Time2Width + 1)'(4 * symbol) > boundary[position])) begin
+          segment = segment + 1'b1;
+        end
+      end
+
+      symbol_map[symbol].dmrs   = first_hit || second_hit;
+      symbol_map[symbol].second = second_hit;
+      symbol_map[symbol].data   = allocated && (!(first_hit || second_hit) || dmrs_has_data);
+      if (first_hit || second_hit) begin
+        symbol_map[symbol].position = dmrs_position;
+      end else if (allocated) begin
+        symbol_map[symbol].position = segment;
+      end else begin
+        symbol_map[symbol].position = '0;
+      end
+
+      plain_symbols += SymbolWidth'(allocated && !(first_hit || second_hit));
+      dmrs_data_symbols += 3'(allocated && (first_hit || second_hit) && dmrs_has_data);
+    end
+  end
+
+  assign re_per_prb = RePerPrbWidth'(plain_symbols) * RePerPrbWidth'(SubcarriersPerPrb) +
+      RePerPrbWidth'(dmrs_data_res) * RePerPrbWidth'(dmrs_data_symbols);
+
+  logic [PrbQmWidth-1:0] prb_qm[MaxStreams];
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+      prb_qm[stream] = PrbQmWidth'(job_s1.prb_count) * PrbQmWidth'(qm_sum_s1[stream]);
+    end
+  end
+
+  error_e error_code;
+
+  always_comb begin
+    error_code = ErrNone;
+    for (int code = NumErrors; code >= 1; code--) begin
+      if (error_flags_s1[code]) begin
+        error_code = error_e'(code);
+      end
+    end
+  end
+
+  logic valid_s2;
+  job_t job_s2;
+  error_e error_s2;
+  logic [RePerPrbWidth-1:0] re_per_prb_s2;
+  logic [PrbQmWidth-1:0] prb_qm_s2[MaxStreams];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  job_t job_next_s2;
+
+  always_comb begin
+    job_next_s2 = job_s1;
+    job_next_s2.symbol_map = symbol_map;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s1) begin
+      job_s2 <= job_next_s2;
+      error_s2 <= error_code;
+      re_per_prb_s2 <= re_per_prb;
+      prb_qm_s2 <= prb_qm;
+    end
+  end
+
+  // stage 3: stream bytes
+
+  // at most 511 PRBs x 168 REs x 60 bits, well inside the 24-bit field
+  logic [BytesWidth-1:0] stream_bytes[MaxStreams];
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+      stream_bytes[stream] = BytesWidth'(prb_qm_s2[stream]) * BytesWidth'(re_per_prb_s2);
+    end
+  end
+
+  job_t job_next_s3;
+
+  always_comb begin
+    job_next_s3 = job_s2;
+    for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+      job_next_s3.stream_bytes[stream] = StreamBytesWidth'(stream_bytes[stream]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s2) begin
+      job_o   <= job_next_s3;
+      error_o <= error_s2;
+    end
+  end
+
+`ifndef SYNTHESIS
+  if (BytesWidth > StreamBytesWidth) begin : g_bytes_width_check
+    $error("stream byte product is wider than the job field");
+  end
+
+  // the pipeline is empty after reset, whatever entered before it
+  int unsigned cycles_since_reset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycles_since_reset <= 0;
+    end else if (cycles_since_reset < DecodeLatency) begin
+      cycles_since_reset <= cycles_since_reset + 1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cycles_since_reset < DecodeLatency) |-> !valid_o)
+  else $error("valid_o within %0d cycles of reset", DecodeLatency);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cycles_since_reset == DecodeLatency) |-> (valid_o == $past(
+      valid_i, DecodeLatency
+  )))
+  else $error("decode latency is not %0d cycles", DecodeLatency);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> (error_o <= error_e'(NumErrors)))
+  else $error("error code out of range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> (job_o.num_positions <= 3'(MaxPositions)))
+  else $error("too many dmrs positions");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o && (error_o == ErrNone) |-> (job_o.num_positions != '0))
+  else $error("valid job without dmrs positions");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> ((job_o.layer_enable & (job_o.layer_enable + 1'b1)) == '0) &&
+                ((job_o.antenna_enable & (job_o.antenna_enable + 1'b1)) == '0))
+  else $error("lane enables are not a mask from lane 0");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o && (error_o == ErrNone) |-> (job_o.layer_enable & ~job_o.antenna_enable) == '0)
+  else $error("valid job with more layers than antennas");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> (job_o.fir_coef == '0))
+  else $error("coefficients must be left to ckd_cmd");
+
+  for (genvar stream = 0; stream < MaxStreams; stream++) begin : g_stream_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && !job_o.stream_enable[stream] |-> (job_o.stream_bytes[stream] == '0))
+    else $error("bytes on disabled stream %0d", stream);
+  end
+
+  for (genvar position = 0; position < MaxPositions; position++) begin : g_position_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && (job_o.num_positions > position) |->
+        (job_o.position_time2[position] == {job_o.position_symbol[position], job_o.double_symbol}))
+    else $error("position %0d time does not match its symbol", position);
+
+    if (position > 0) begin : g_order
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_o && (job_o.num_positions > position) |->
+          (job_o.position_symbol[position] > job_o.position_symbol[position-1] +
+           symbol_t'(job_o.double_symbol)))
+      else $error("positions %0d and %0d overlap or are out of order", position - 1, position);
+    end
+  end
+
+  for (genvar symbol = 0; symbol < SymbolsPerSlot; symbol++) begin : g_symbol_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && job_o.symbol_map[symbol].second |-> job_o.symbol_map[symbol].dmrs)
+    else $error("second dmrs symbol %0d not marked as dmrs", symbol);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && (job_o.symbol_map[symbol].dmrs || job_o.symbol_map[symbol].data) &&
+        (job_o.num_positions != '0) |->
+        (3'(job_o.symbol_map[symbol].position) < job_o.num_positions))
+    else $error("symbol %0d points past the last position", symbol);
+  end
+`endif
+
+endmodule
