@@ -13,9 +13,13 @@ all: lint elab test
 include dv/model/Makefile.inc
 include dv/tb/Makefile.inc
 
+# SYNCASYNCNET is waived because assertions name the asynchronous reset in
+# disable iff, which Verilator reports as a reset net used as data. slang's
+# unused-def is waived because the macro models cover every platform macro and
+# a build instantiates only some of them.
 lint:
-	verilator --lint-only -Wall --top-module $(TOP) -f $(TOP_F)
-	slang --top $(TOP) -f $(TOP_F) -Weverything
+	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(TOP) -F $(TOP_F) -F dv/macros/macros.f
+	slang --top $(TOP) -F $(TOP_F) -F dv/macros/macros.f -Weverything -Wno-unused-def
 	@for dir in $(UNIT_DIRS); do \
 	  if grep -q '^lint:' $$dir/Makefile; then $(MAKE) -C $$dir lint || exit 1; fi; \
 	done

@@ -1,0 +1,136 @@
+module ckd_cordic #(
+    parameter int unsigned Width = 16,
+    parameter bit Rotate = 1'b0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             en_i,
+    input  logic             valid_i,
+    input  logic [Width-1:0] x_i,
+    input  logic [Width-1:0] y_i,
+    // vectoring mode starts from a zero angle and ignores z_i
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [     15:0] z_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             valid_o,
+    output logic [Width+1:0] x_o,
+    output logic [Width+1:0] y_o,
+    output logic [     15:0] z_o
+);
+
+  localparam int unsigned Iterations = 14;
+  localparam int unsigned IterationsPerStage = 2;
+  localparam int unsigned Stages = Iterations / IterationsPerStage;
+  localparam int unsigned WorkWidth = Width + 2;
+  localparam logic [15:0] HalfTurn = 16'h8000;
+  localparam logic signed [15:0] EighthTurn = 16'sh4000;
+  localparam real Pi = 3.14159265358979323846;
+
+  typedef struct packed {
+    logic signed [WorkWidth-1:0] x;
+    logic signed [WorkWidth-1:0] y;
+    logic [15:0]                 z;
+  } state_t;
+
+  typedef logic [Iterations-1:0][15:0] angle_table_t;
+
+  // round(2^16 atan(2^-i) / (2 pi))
+  function automatic angle_table_t build_angles();
+    angle_table_t angles;
+    for (int unsigned i = 0; i < Iterations; i++) begin
+      angles[i] = 16'(unsigned'(int'(65536.0 * $atan($pow(2.0, -real'(i))) / (2.0 * Pi))));
+    end
+    return angles;
+  endfunction
+
+  localparam angle_table_t Angle = build_angles();
+
+  function automatic state_t iterate(state_t current, int unsigned i);
+    state_t next;
+    logic   counterclockwise;
+    if (Rotate) begin
+      counterclockwise = !current.z[15];
+    end else begin
+      counterclockwise = current.y[WorkWidth-1];
+    end
+    if (counterclockwise) begin
+      next.x = current.x - (current.y >>> i);
+      next.y = current.y + (current.x >>> i);
+      next.z = current.z - Angle[i];
+    end else begin
+      next.x = current.x + (current.y >>> i);
+      next.y = current.y - (current.x >>> i);
+      next.z = current.z + Angle[i];
+    end
+    return next;
+  endfunction
+
+  logic signed [WorkWidth-1:0] x_extended;
+  logic signed [WorkWidth-1:0] y_extended;
+  logic flip;
+  state_t start;
+  logic [Stages:0] valid_q;
+  state_t state_q[Stages+1];
+
+  assign x_extended = WorkWidth'($signed(x_i));
+  assign y_extended = WorkWidth'($signed(y_i));
+
+  // fold into the right half plane
+  if (Rotate) begin : g_rotate_fold
+    assign flip = ($signed(z_i) > EighthTurn) || ($signed(z_i) < -EighthTurn);
+    assign start.z = flip ? (z_i ^ HalfTurn) : z_i;
+  end else begin : g_vector_fold
+    assign flip = x_i[Width-1];
+    assign start.z = flip ? HalfTurn : '0;
+  end
+
+  assign start.x = flip ? -x_extended : x_extended;
+  assign start.y = flip ? -y_extended : y_extended;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (en_i) begin
+      valid_q <= {valid_q[Stages-1:0], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i && valid_i) begin
+      state_q[0] <= start;
+    end
+  end
+
+  // two micro-rotations per stage
+  for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
+    state_t first;
+    state_t second;
+
+    assign first  = iterate(state_q[stage], IterationsPerStage * stage);
+    assign second = iterate(first, IterationsPerStage * stage + 1);
+
+    always_ff @(posedge clk_i) begin
+      if (en_i && valid_q[stage]) begin
+        state_q[stage+1] <= second;
+      end
+    end
+  end
+
+  assign valid_o = valid_q[Stages];
+  assign x_o = $unsigned(state_q[Stages].x);
+  assign y_o = $unsigned(state_q[Stages].y);
+  assign z_o = state_q[Stages].z;
+
+`ifndef SYNTHESIS
+  control_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({en_i, valid_i}))
+  else $error("ckd_cordic: enable or valid is unknown");
+
+  if (!Rotate) begin : g_vector_checks
+    magnitude_positive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !x_o[WorkWidth-1])
+    else $error("ckd_cordic: vectoring magnitude went negative");
+  end
+`endif
+
+endmodule

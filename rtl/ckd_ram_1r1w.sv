@@ -1,0 +1,268 @@
+module ckd_ram_1r1w #(
+    parameter int unsigned Words = 256,
+    parameter int unsigned Width = 32
+) (
+    input  logic                     clk_i,
+    input  logic                     wr_en_i,
+    input  logic [$clog2(Words)-1:0] wr_addr_i,
+    input  logic [        Width-1:0] wr_data_i,
+    input  logic                     rd_en_i,
+    input  logic [$clog2(Words)-1:0] rd_addr_i,
+    output logic [        Width-1:0] rd_data_o
+);
+
+  localparam int unsigned AddrWidth = $clog2(Words);
+  localparam int unsigned FlopBits = 4096;
+  localparam int unsigned MacroKinds = 3;
+
+  // fakeregfile macros of the platform
+  function automatic int unsigned macro_depth(int unsigned kind);
+    case (kind)
+      0: return 32;
+      1: return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned kind);
+    case (kind)
+      0: return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  // same choice rule as ckd_ram_sp
+  function automatic int unsigned best_macro(int unsigned words, int unsigned width);
+    int unsigned best_kind;
+    longint unsigned best_cost;
+    best_kind = 0;
+    best_cost = '1;
+    for (int unsigned kind = 0; kind < MacroKinds; kind++) begin
+      longint unsigned depth;
+      longint unsigned bits;
+      longint unsigned tiles;
+      longint unsigned cost;
+      depth = 64'(macro_depth(kind));
+      bits  = 64'(macro_width(kind));
+      tiles = ((64'(words) + depth - 1) / depth) * ((64'(width) + bits - 1) / bits);
+      cost  = tiles * (depth * bits + 64'(FlopBits));
+      if (cost < best_cost) begin
+        best_cost = cost;
+        best_kind = kind;
+      end
+    end
+    return best_kind;
+  endfunction
+
+  if (Words < 2) begin : g_words_check
+    $error("ckd_ram_1r1w needs at least two words");
+  end
+
+  if (Words * Width <= FlopBits) begin : g_flop
+
+    logic [Width-1:0] memory_q  [Words];
+    logic [Width-1:0] rd_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        memory_q[wr_addr_i] <= wr_data_i;
+      end
+      if (rd_en_i) begin
+        rd_data_q <= memory_q[rd_addr_i];
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+
+  end else begin : g_macro
+
+    localparam int unsigned Kind = best_macro(Words, Width);
+    localparam int unsigned MacroDepth = macro_depth(Kind);
+    localparam int unsigned MacroWidth = macro_width(Kind);
+    localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+    localparam int unsigned TilesDeep = (Words >= MacroDepth) ? Words / MacroDepth : 1;
+    localparam int unsigned TilesWide = (Width >= MacroWidth) ? Width / MacroWidth : 1;
+    localparam int unsigned MainWords = (Words >= MacroDepth) ? TilesDeep * MacroDepth : Words;
+    localparam int unsigned MainWidth = (Width >= MacroWidth) ? TilesWide * MacroWidth : Width;
+    localparam int unsigned RowWidth = TilesWide * MacroWidth;
+    localparam int unsigned TailWords = Words - MainWords;
+    localparam int unsigned TailWidth = Width - MainWidth;
+
+    logic wr_in_main;
+    logic rd_in_main;
+    logic [AddrWidth-1:0] wr_tile_index;
+    logic [AddrWidth-1:0] rd_tile_index;
+    logic [MacroAddrWidth-1:0] wr_macro_addr;
+    logic [MacroAddrWidth-1:0] rd_macro_addr;
+    logic [RowWidth-1:0] macro_wdata;
+    logic [TilesDeep-1:0] wr_select;
+    logic [TilesDeep-1:0] rd_select;
+    logic [TilesDeep-1:0] read_tile_q;
+    logic read_tail_q;
+    logic [RowWidth-1:0] row_rdata[TilesDeep];
+    // padding bits of a partly used macro row are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RowWidth-1:0] main_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [MainWidth-1:0] tail_rdata;
+
+    assign wr_in_main = (TailWords == 0) || (wr_addr_i < AddrWidth'(MainWords));
+    assign rd_in_main = (TailWords == 0) || (rd_addr_i < AddrWidth'(MainWords));
+
+    if (AddrWidth >= MacroAddrWidth) begin : g_macro_addr
+      assign wr_macro_addr = wr_addr_i[MacroAddrWidth-1:0];
+      assign rd_macro_addr = rd_addr_i[MacroAddrWidth-1:0];
+    end else begin : g_macro_addr_extend
+      assign wr_macro_addr = {{(MacroAddrWidth - AddrWidth) {1'b0}}, wr_addr_i};
+      assign rd_macro_addr = {{(MacroAddrWidth - AddrWidth) {1'b0}}, rd_addr_i};
+    end
+
+    if (RowWidth > MainWidth) begin : g_wdata_pad
+      assign macro_wdata = {{(RowWidth - MainWidth) {1'b0}}, wr_data_i[MainWidth-1:0]};
+    end else begin : g_wdata
+      assign macro_wdata = wr_data_i[MainWidth-1:0];
+    end
+
+    if (AddrWidth > MacroAddrWidth) begin : g_tile_index
+      assign wr_tile_index = AddrWidth'(wr_addr_i[AddrWidth-1:MacroAddrWidth]);
+      assign rd_tile_index = AddrWidth'(rd_addr_i[AddrWidth-1:MacroAddrWidth]);
+    end else begin : g_one_row
+      assign wr_tile_index = '0;
+      assign rd_tile_index = '0;
+    end
+
+    // tile select
+    for (genvar row = 0; row < TilesDeep; row++) begin : g_select
+      localparam logic [AddrWidth-1:0] Row = AddrWidth'(unsigned'(row));
+
+      assign wr_select[row] = wr_en_i && wr_in_main && (wr_tile_index == Row);
+      assign rd_select[row] = rd_en_i && rd_in_main && (rd_tile_index == Row);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        read_tile_q <= rd_select;
+        read_tail_q <= !rd_in_main;
+      end
+    end
+
+    // macro array
+    for (genvar row = 0; row < TilesDeep; row++) begin : g_row
+      for (genvar column = 0; column < TilesWide; column++) begin : g_column
+        case (Kind)
+          0: begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (clk_i),
+                .ren_in   (rd_select[row]),
+                .raddr_in (rd_macro_addr),
+                .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth]),
+                .wclk     (clk_i),
+                .wen_in   (wr_select[row]),
+                .waddr_in (wr_macro_addr),
+                .wdata_in (macro_wdata[column*MacroWidth+:MacroWidth]),
+                .wmask_in ({MacroWidth{1'b1}})
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (clk_i),
+                .ren_in   (rd_select[row]),
+                .raddr_in (rd_macro_addr),
+                .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth]),
+                .wclk     (clk_i),
+                .wen_in   (wr_select[row]),
+                .waddr_in (wr_macro_addr),
+                .wdata_in (macro_wdata[column*MacroWidth+:MacroWidth]),
+                .wmask_in ({MacroWidth{1'b1}})
+            );
+          end
+          default:
+          begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (clk_i),
+                .ren_in   (rd_select[row]),
+                .raddr_in (rd_macro_addr),
+                .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth]),
+                .wclk     (clk_i),
+                .wen_in   (wr_select[row]),
+                .waddr_in (wr_macro_addr),
+                .wdata_in (macro_wdata[column*MacroWidth+:MacroWidth]),
+                .wmask_in ({MacroWidth{1'b1}})
+            );
+          end
+        endcase
+      end
+    end
+
+    // read mux
+    always_comb begin
+      main_rdata = '0;
+      for (int unsigned row = 0; row < TilesDeep; row++) begin
+        if (read_tile_q[row]) begin
+          main_rdata = main_rdata | row_rdata[row];
+        end
+      end
+    end
+
+    // leftover rows
+    if (TailWords > 0) begin : g_depth_tail
+      localparam int unsigned SubWords = (TailWords < 2) ? 2 : TailWords;
+      localparam int unsigned SubAddrWidth = $clog2(SubWords);
+
+      logic [SubAddrWidth-1:0] tail_wr_addr;
+      logic [SubAddrWidth-1:0] tail_rd_addr;
+
+      assign tail_wr_addr = SubAddrWidth'(wr_addr_i - AddrWidth'(MainWords));
+      assign tail_rd_addr = SubAddrWidth'(rd_addr_i - AddrWidth'(MainWords));
+
+      ckd_ram_1r1w #(
+          .Words(SubWords),
+          .Width(MainWidth)
+      ) u_tail (
+          .clk_i    (clk_i),
+          .wr_en_i  (wr_en_i && !wr_in_main),
+          .wr_addr_i(tail_wr_addr),
+          .wr_data_i(wr_data_i[MainWidth-1:0]),
+          .rd_en_i  (rd_en_i && !rd_in_main),
+          .rd_addr_i(tail_rd_addr),
+          .rd_data_o(tail_rdata)
+      );
+    end else begin : g_no_depth_tail
+      assign tail_rdata = '0;
+    end
+
+    assign rd_data_o[MainWidth-1:0] = read_tail_q ? tail_rdata : main_rdata[MainWidth-1:0];
+
+    // leftover columns
+    if (TailWidth > 0) begin : g_width_tail
+      ckd_ram_1r1w #(
+          .Words(Words),
+          .Width(TailWidth)
+      ) u_tail (
+          .clk_i    (clk_i),
+          .wr_en_i  (wr_en_i),
+          .wr_addr_i(wr_addr_i),
+          .wr_data_i(wr_data_i[Width-1:MainWidth]),
+          .rd_en_i  (rd_en_i),
+          .rd_addr_i(rd_addr_i),
+          .rd_data_o(rd_data_o[Width-1:MainWidth])
+      );
+    end
+
+  end
+
+`ifndef SYNTHESIS
+  write_address_in_range :
+  assert property (@(posedge clk_i) wr_en_i |-> (32'(wr_addr_i) < Words))
+  else $error("ckd_ram_1r1w: write address %0d out of %0d words", wr_addr_i, Words);
+
+  read_address_in_range :
+  assert property (@(posedge clk_i) rd_en_i |-> (32'(rd_addr_i) < Words))
+  else $error("ckd_ram_1r1w: read address %0d out of %0d words", rd_addr_i, Words);
+
+  enables_known :
+  assert property (@(posedge clk_i) !$isunknown({wr_en_i, rd_en_i}))
+  else $error("ckd_ram_1r1w: enable is unknown");
+`endif
+
+endmodule
