@@ -120,7 +120,7 @@ Units
    * - ckd_cov
      - residual at every DMRS RE, covariance per PRB group over all positions,
        diagonal loading
-     - covariance RAM 273 × 16 × 32 bits
+     - covariance RAM 273 × 16 × 36 bits
    * - ckd_wgt
      - per PRB and segment, A = H·Hᴴ + R, 4×4 Hermitian LDL in block floating
        point, W = (A⁻¹H)ᴴ, β, SINR and bias; segment mean of β for
@@ -290,7 +290,7 @@ before that job has written it.
      - 273 × 4 × 512 bits
    * - covariance RAM
      - ckd_cov
-     - 273 × 16 × 32 bits
+     - 273 groups × 16 sums × 36 bits
    * - weight RAM
      - ckd_eq
      - 2 × 273 × about 700 bits

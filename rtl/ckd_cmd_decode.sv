@@ -56,6 +56,21 @@ module ckd_cmd_decode
 
   localparam logic [2**PrbWidth-1:0] SmoothCounts = smooth_counts();
 
+  // cfo scale round(2^16 (P-1) / (t_last - t_first)) by positions and span
+  localparam int unsigned SpanWidth = 5;
+  typedef logic [MaxPositions-1:0][2**SpanWidth-1:0][15:0] cfo_scale_table_t;
+
+  function automatic cfo_scale_table_t cfo_scales();
+    cfo_scales = '0;
+    for (int unsigned gaps = 1; gaps < MaxPositions; gaps++) begin
+      for (int unsigned span = 2 * gaps; span < 2 ** SpanWidth; span++) begin
+        cfo_scales[gaps][span] = 16'((65536 * gaps + span / 2) / span);
+      end
+    end
+  endfunction
+
+  localparam cfo_scale_table_t CfoScales = cfo_scales();
+
   function automatic logic valid_qm(input logic [3:0] qm);
     return qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8};
   endfunction
@@ -425,9 +440,18 @@ module ckd_cmd_decode
 
   job_t job_next_s2;
 
+  logic [1:0] position_gaps;
+  logic [SpanWidth-1:0] position_span;
+
+  always_comb begin
+    position_gaps = (job_s1.num_positions > 3'd1) ? 2'(job_s1.num_positions - 3'd1) : 2'd0;
+    position_span = job_s1.position_time2[position_gaps] - job_s1.position_time2[0];
+  end
+
   always_comb begin
     job_next_s2 = job_s1;
     job_next_s2.symbol_map = symbol_map;
+    job_next_s2.cfo_scale = CfoScales[position_gaps][position_span];
   end
 
   always_ff @(posedge clk_i) begin

@@ -421,6 +421,7 @@ package ckd_pkg;
     logic [2:0] num_positions;
     symbol_t [MaxPositions-1:0] position_symbol;
     logic [MaxPositions-1:0][4:0] position_time2;
+    logic [15:0] cfo_scale;
     job_symbol_t [SymbolsPerSlot-1:0] symbol_map;
     addr_t [MaxAntennas-1:0] grid_base;
     logic [31:0] symbol_stride;
@@ -494,7 +495,8 @@ package ckd_pkg;
 
   typedef struct packed {logic [BeatBits-1:0] data;} seq_fill_t;
 
-  // ls to fint: one pilot index, every layer at its own cdm group
+  // ls to fint: one pilot index, every layer at its own cdm group; prb counts
+  // from the first PRB of the allocation
   typedef struct packed {
     cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] h;
     logic [PilotIndexWidth-1:0] index;

@@ -6,9 +6,17 @@ ckd_cmd_regs.sv
 ckd_cmd_ring.sv
 ckd_cmd_seq.sv
 ckd_cmd.sv
+ckd_dma_read.sv
+ckd_dma_gather.sv
+ckd_dma_pack.sv
+ckd_dma_write.sv
 ckd_dma.sv
 ckd_dmrs_jump_pkg.sv
+ckd_dmrs_cinit.sv
+ckd_dmrs_gold.sv
+ckd_dmrs_jump.sv
 ckd_dmrs.sv
+ckd_ls_despread.sv
 ckd_ls.sv
 ckd_fint.sv
 ckd_tint.sv

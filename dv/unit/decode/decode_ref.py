@@ -241,6 +241,11 @@ def decode(d):
         if data:
             res_per_prb += data_res if dmrs else SUBCARRIERS
         symbol_map.append((int(dmrs), int(data), int(second), position))
+    # round(2^16 (P - 1) / span) of the position times, 0 for one position
+    cfo_scale = 0
+    if len(starts) > 1:
+        span = time2[-1] - time2[0]
+        cfo_scale = round(65536 * (len(starts) - 1) / span)
     stream_bytes = []
     for stream in range(STREAMS):
         bits = sum(d.layers[i]["qm"] for i in enabled_layers(d)
@@ -256,6 +261,7 @@ def decode(d):
         "stream_enable": stream_enable,
         "stream_bytes": stream_bytes,
         "num_positions": len(starts),
+        "cfo_scale": cfo_scale,
         "position_symbol": starts + [0] * (POSITIONS - len(starts)),
         "position_time2": time2 + [0] * (POSITIONS - len(starts)),
         "symbol_map": symbol_map,
@@ -274,7 +280,7 @@ def _is_tie(starts, time2, entry, l):
 def expected_values(e):
     out = [e["error"], e["layer_enable"], e["antenna_enable"], e["stream_enable"]]
     out += e["stream_bytes"]
-    out += [e["num_positions"]] + e["position_symbol"] + e["position_time2"]
+    out += [e["num_positions"]] + e["position_symbol"] + e["position_time2"] + [e["cfo_scale"]]
     for entry in e["symbol_map"]:
         out += list(entry)
     return out

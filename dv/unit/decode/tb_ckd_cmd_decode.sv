@@ -2,7 +2,8 @@ module tb_ckd_cmd_decode;
   import ckd_pkg::*;
 
   localparam int unsigned DescValues = 27 + 9 * MaxLayers + MaxAntennas + MaxStreams + 1;
-  localparam int unsigned ExpectValues = 4 + MaxStreams + 1 + 2 * MaxPositions + 4 * SymbolsPerSlot;
+  localparam int unsigned ExpectValues = 4 + MaxStreams + 1 + 2 * MaxPositions + 1 +
+      4 * SymbolsPerSlot;
   localparam int unsigned Values = DescValues + ExpectValues;
   localparam int unsigned MaxGap = 3;
 
@@ -166,6 +167,7 @@ module tb_ckd_cmd_decode;
     for (int unsigned position = 0; position < MaxPositions; position++) begin
       j.position_time2[position] = 5'(value[at++]);
     end
+    j.cfo_scale = 16'(value[at++]);
     for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
       j.symbol_map[symbol].dmrs = 1'(value[at++]);
       j.symbol_map[symbol].data = 1'(value[at++]);
@@ -313,6 +315,9 @@ module tb_ckd_cmd_decode;
         mismatch(vector, $sformatf("position_time2[%0d]", position),
                  job_out.position_time2[position], j.position_time2[position]);
       end
+    end
+    if ((vector.error == ErrNone) && (job_out.cfo_scale != j.cfo_scale)) begin
+      mismatch(vector, "cfo_scale", job_out.cfo_scale, j.cfo_scale);
     end
     for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
       if (job_out.symbol_map[symbol].dmrs != j.symbol_map[symbol].dmrs) begin

@@ -1,0 +1,586 @@
+Numerics
+========
+
+Every datapath value in Chickadee-PUSCH is a two's complement or unsigned
+integer with a fixed binary point. This chapter gives each stage's formats,
+rounding and saturation exactly once. A fixed-point model that follows it
+matches the RTL bit for bit, and a double-precision model that replaces every
+``rnd``, ``sat`` and table lookup below by exact arithmetic runs the same
+algorithm.
+
+Notation
+--------
+
+Values are integers unless a format is named. ``Qm.n`` is a signed value with
+``n`` fraction bits, ``UQm.n`` an unsigned one. A complex value is packed
+``{q, i}`` with the I part in the low half, so the 16-bit I part of a grid RE
+sits at the lower address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Symbol
+     - Meaning
+   * - ``x >>> s``
+     - Arithmetic shift right (floor).
+   * - ``rnd(x, s)``
+     - ``(x + 2^(s-1)) >>> s`` for s >= 1 (round half up), and ``x`` for s = 0.
+   * - ``shr(x, s)``
+     - ``rnd(x, s)`` for s >= 0, and the exact product ``x * 2^(-s)`` for s < 0.
+   * - ``sat(x, N)``
+     - Clamp to [-2^(N-1), 2^(N-1) - 1].
+   * - ``usat(x, N)``
+     - Clamp to [0, 2^N - 1].
+   * - ``bitlen(v)``
+     - For v >= 0, the number of bits of v (bitlen(0) = 0, bitlen(1) = 1).
+   * - ``norm16(v)``
+     - For v >= 1, the pair (m, b) with b = bitlen(v) and m = v >> (b - 16)
+       for b > 16, m = v << (16 - b) otherwise, so that m[15] = 1 (truncation).
+   * - ``mag(z)``
+     - For a complex integer z, the bitwise OR of \|Re z\| and \|Im z\|.
+
+Every rounding in this chapter is ``rnd`` or ``shr``, and it is applied to the
+real and imaginary parts separately. A sum written without ``sat`` is exact in
+the stated width, because its bound is shown. Wherever a sum could exceed its
+width, ``sat`` is stated and must be implemented. The only modular arithmetic
+is on phases, which wrap by definition. Every product is exact, so a product
+wider than one 18 × 18 multiplier can be split across pipeline stages without
+changing any result.
+
+The reciprocal of a positive integer v is taken as ``(m, b) = norm16(v)`` and
+``y = recip(m)``, which gives ``1/v ~ y * 2^(-15-b)``.
+
+Shared operators
+----------------
+
+The four operators below are built once (ckd_cmul, ckd_sincos, ckd_cordic and
+ckd_recip) and are used by every unit.
+
+**Complex multiply** ``ckd_cmul #(AWidth, BWidth, OutWidth, Shift)``. The result
+is p = a·b, or a·conj(b) when ``conj_i`` is set. ``re = ar*br - ai*bi`` and
+``im = ai*br + ar*bi`` (conjugate: ``re = ar*br + ai*bi``, ``im = ai*br -
+ar*bi``) are formed exactly, then ``out = sat(rnd(re, Shift), OutWidth)`` and
+likewise for im. It has two pipeline stages: the four products are registered,
+then the add, round and saturate are registered. A stage enable ``en_i`` holds
+every register when low. Below, ``cmul(a, b, OutWidth, Shift)`` and
+``cmulc(a, b, OutWidth, Shift)`` name the plain and conjugate forms.
+
+**Sine and cosine** ``ckd_sincos``. The phase p is 16-bit unsigned and a full
+turn is 2^16. ``i = ((p + 32) >> 6) mod 1024``, the quadrant is ``q = i >> 8``
+and ``j = i mod 256``. The table is ``T[k] = round(32767 * sin(pi*k/512))`` for
+k = 0 to 256 (257 entries, round half away from zero). sin gives ``T[j]`` for
+q = 0, ``T[256-j]`` for q = 1, ``-T[j]`` for q = 2 and ``-T[256-j]`` for q = 3.
+cos uses ``ic = (i + 256) mod 1024`` with the same rule. Both outputs are
+signed 16-bit Q1.15. The latency is 2 cycles. Below, ``rot(p)`` is the complex
+value cos + j·sin of phase p.
+
+**CORDIC** ``ckd_cordic``, vectoring mode. The inputs x and y are signed W bits
+(a parameter) and the working width is W+2. If x < 0 then x <- -x, y <- -y and
+z <- 2^15 (half a turn), otherwise z <- 0. For i = 0 to N-1 with N = 14: if
+y >= 0 then { x <- x + (y >>> i); y <- y - (x_old >>> i); z <- z + A[i] },
+else { x <- x - (y >>> i); y <- y + (x_old >>> i); z <- z - A[i] }, where
+``A[i] = round(2^16 * atan(2^-i) / (2*pi))`` and z is kept modulo 2^16. The
+outputs are the angle z (16 bits, full turn 2^16, read as signed for -pi to
+pi) and the magnitude x (W+2 bits, with the uncompensated gain K = prod
+sqrt(1 + 2^-2i), about 1.64676).
+
+In rotation mode the inputs are x, y (W bits) and the angle z (16 bits, full
+turn 2^16). If z read as signed is above 2^14 or below -2^14, then x <- -x,
+y <- -y and z <- z - 2^15 (mod 2^16). For i = 0 to N-1: if z >= 0 (signed)
+{ x <- x - (y_old >>> i); y <- y + (x_old >>> i); z <- z - A[i] } else
+{ x <- x + (y_old >>> i); y <- y - (x_old >>> i); z <- z + A[i] }. The outputs
+x and y are W+2 bits with the gain K uncompensated. Up to two iterations share
+a pipeline stage.
+
+**Reciprocal** ``ckd_recip``. The input x is unsigned 16-bit and normalised
+(x[15] = 1, value X = x / 2^15 in [1, 2)). The seed index is ``s = x[14:9]`` and
+the seed table is ``r0[s] = round(2^16 / (1 + (s + 0.5)/64))`` (64 entries of
+16 bits). Then ``p = x * r0`` (32 bits), ``d = (2^32 - p + 2^15) >> 16``
+(unsigned, about 2^15) and ``y = usat((r0 * d + 2^14) >> 15, 16)``. The output y
+is UQ0.16 (value 1/X, at most 65535/65536). The seed lookup, the first multiply
+and the second multiply are each a pipeline stage. The caller handles exponents
+and zero.
+
+Angles from the CORDIC are used only in vectoring mode in this release.
+
+Grid, pilots and subcarrier numbering
+-------------------------------------
+
+A grid RE ``y_a(k)`` of antenna a is 16-bit I and 16-bit Q, two's complement,
+integer units (full scale 2^15). The subcarrier index k counts from the first
+subcarrier of the allocation, k = 0 to 12·N - 1 for an allocation of N PRBs,
+and every phase ramp below uses this k.
+
+The pilot of layer l at a DMRS RE is a complex value ``p_l(k)`` in Q2.14, whose
+nominal magnitude is sqrt(2). It already carries the cover codes w_f(k') and
+w_t(l') of the layer.
+
+* For a QPSK pilot the pilot stream carries two sign bits, and
+  ``p = 2^14 * ((1 - 2*neg_i) + j*(1 - 2*neg_q))``. The 1/sqrt(2) of TS 38.211
+  section 6.4.1.1.1.1 is not applied here and is folded into the data scale of
+  the weight stage.
+* For a DFT-s-OFDM job the pilot is the 16-bit complex sequence value from the
+  sequence RAM. Firmware writes ``round(2^14 * sqrt(2) * r(n))`` per component,
+  where r(n) is the low-PAPR sequence of TS 38.211 section 6.4.1.1.1.2 with its
+  cover codes applied, so components stay inside 16 bits.
+
+For layer l with CDM group offset Δ (the descriptor's ``delta``), pilot index
+m covers two REs of one DMRS symbol, k' = 0 and 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 22 22
+
+   * - DMRS type
+     - REs of pilot m
+     - Pilots per PRB
+     - Pilot spacing
+   * - 1 (Δ = 0, 1)
+     - k = 4m + Δ and 4m + Δ + 2
+     - 3 (M = 3N)
+     - 4 subcarriers
+   * - 2 (Δ = 0, 2, 4)
+     - k = 6m + Δ and 6m + Δ + 1
+     - 2 (M = 2N)
+     - 6 subcarriers
+
+M is the number of pilot indices in one DMRS symbol of the allocation. An RE
+belongs to CDM group ``k mod 2`` (type 1) or ``(k mod 6) >> 1`` (type 2). It is
+a residual RE when its CDM group is below ``cdm_no_data``, whether or not a
+layer of the job uses that group. The other REs of a DMRS symbol carry data.
+
+LS estimates and despreading
+----------------------------
+
+Both estimation passes compute, for every antenna a and every layer l whose
+pilot is present at k, the LS value (Q17.0, 18 bits)::
+
+    ls_la(k) = cmulc(y_a(k), p_l(k), 18, 14)
+
+For a QPSK pilot this is the exact sum ``±yr ± yi`` and needs no multiplier.
+
+In pass 1 ``v = ls``. In pass 2 the layer's timing ramp is removed first::
+
+    phi_l(k) = (slope_l * k) mod 2^24
+    pr_l(k)  = ((2^7 - phi_l(k)) mod 2^24) >> 8
+    v_la(k)  = cmul(ls_la(k), rot(pr_l(k)), 18, 15)
+
+``phi_l`` is a 24-bit phase accumulator that adds ``slope_l`` once per
+subcarrier and wraps. ``pr_l(k)`` is the 16-bit phase of ``-phi_l(k)``,
+rounded.
+
+The despread estimate of pilot m sums the n values v of that pilot, n = 2 for
+single-symbol DMRS (k' = 0, 1) and n = 4 for a double-symbol pair (k' = 0, 1 in
+both symbols). The sum is exact in 20 bits::
+
+    d_la[m] = sat(rnd(sum of v, 2), 16)    single symbol
+    d_la[m] = sat(rnd(sum of v, 3), 16)    double symbol
+
+The estimate is 16-bit complex with the value ``H·(A_dmrs/A_data)/sqrt(2)``,
+where H is the channel seen by a unit-power data symbol and A_dmrs/A_data is
+the DMRS-to-data amplitude ratio. ckd_ls sends d to ckd_fint in both passes,
+one LS transfer per pilot index m with every layer and antenna.
+
+Timing slope (pass 1)
+---------------------
+
+For each layer, the correlation of neighbouring despread estimates is summed
+over antennas, pilots and every DMRS position of the job::
+
+    C_l = sum over positions, antennas a, m = 0 .. M-2 of
+          cmulc(d_la[m+1], d_la[m], 33, 0)
+
+Each term is at most 2^31 per part, and there are fewer than 2^14 terms, so
+C_l is exact in 48 bits. It is then reduced to 16 bits and passed to the
+CORDIC in vectoring mode with W = 16::
+
+    s  = max(0, bitlen(mag(C_l)) - 15)
+    x  = Re C_l >>> s,   y = Im C_l >>> s
+    a  = cordic_vector(x, y).angle              (signed, full turn 2^16)
+    slope_l = rnd(a * Ks, 8)                    (signed 24 bits, full turn 2^24)
+
+Ks is 16384 for type 1 and 10923 for type 2 (2^16 divided by the pilot
+spacing, rounded). When C_l = 0, ``slope_l = 0``. The slope is the phase
+advance per subcarrier, held by ckd_ls and ckd_eq for the rest of the job.
+
+FIR across pilots (pass 2)
+--------------------------
+
+The FIR filters the despread estimates of one DMRS position, per layer and
+antenna, across the pilot index m. It has 7 taps with real Q1.15 coefficients
+``c[set][t]``, t = 0 to 6 for the pilots m-3 to m+3, from the job's coefficient
+bank. The set depends on the pilots inside the allocation on each side::
+
+    set = 4 * min(m, 3) + min(M - 1 - m, 3)
+    f_la[m] = sat(rnd(sum over t of c[set][t] * d_la[m + t - 3], 15), 16)
+
+A pilot outside 0 to M-1 contributes zero. The accumulator is exact in 34
+bits. The per-PRB estimate of PRB n (allocation-relative) is::
+
+    type 1:  Hp_la[n] = f_la[3n + 1]
+    type 2:  Hp_la[n] = sat(rnd(f_la[2n] + f_la[2n + 1], 1), 16)
+
+Hp has the scale of d and has the timing ramp removed. ckd_fint sends one
+channel transfer per PRB and position to ckd_tint.
+
+Residuals and covariance
+------------------------
+
+For the residuals the filtered estimate f_la[m] of the layer's pilot m that
+holds k gets its ramp back, and the pilot is applied (pass 2, every residual RE
+of every DMRS symbol)::
+
+    pa_l(k)   = ((phi_l(k) + 2^7) mod 2^24) >> 8
+    fr_la(k)  = cmul(f_la[m], rot(pa_l(k)), 16, 15)
+    e_a(k)    = sat(y_a(k) - sum over layers present at k of
+                    cmul(fr_la(k), p_l(k), 18, 14), 16)
+
+Because the estimate carries 1/sqrt(2) and the pilot sqrt(2), the product is
+the received pilot in grid units. A residual RE of a CDM group that carries no
+layer of the job gives ``e_a(k) = y_a(k)``.
+
+ckd_cov accumulates, per PRB group g = (PRB - prb_start) >> cov_group_log2 and
+for a <= b::
+
+    q_ab(k) = cmulc(e_a(k), e_b(k), 27, 6)
+    S_g,ab  = sum of q_ab over the residual REs of group g in every DMRS symbol
+
+Each term is at most 2^25 per part and a group has at most 768 residual REs, so
+S is exact in 36 bits, and the order of accumulation is free. The diagonal
+terms are real and non-negative. The sample count of group g is ``c_g = R_prb *
+N_g * N_sym``, where R_prb is 6·cdm_no_data (type 1) or 4·cdm_no_data (type 2),
+N_g is the number of PRBs of the allocation in the group (the last group can be
+short) and N_sym is the number of DMRS symbols of the job (a double-symbol
+position counts twice). The mean is formed with the reciprocal::
+
+    (mc, bc) = norm16(c_g),   yc = recip(mc)
+    R_ab     = sat(rnd(S_g,ab * yc, 15 + bc), 32)
+    R_aa     = min(R_aa + diag_load, 2^31 - 1)
+
+R is in units of 2^6 grid LSB² (R_ab estimates E[e_a·conj(e_b)] / 64). The
+descriptor field ``diag_load`` is unsigned 32 bits in the same units and is
+added to each diagonal entry. ckd_cov serves ``diag[a] = R_aa`` (signed 32
+bits, never negative) and ``offdiag[i] = {Im R_ab, Re R_ab}`` (two signed 32-bit
+values) for (a, b) = (0,1), (0,2), (0,3), (1,2), (1,3), (2,3) at i = 0 to 5.
+Entries of unused antennas are zero.
+
+DMRS time, CFO and RSRP
+-----------------------
+
+A DMRS position's time is the midpoint of its symbols in half-symbol units,
+``t = 2l`` for a single symbol at l and ``t = 2l + 1`` for the pair l, l+1. A
+data symbol at l has ``t = 2l``. Each data symbol takes the position nearest in
+time, and a tie goes to the earlier position. The segment map, the CFO
+estimate and the derotation in ckd_eq use this time.
+
+ckd_tint keeps Hp of every PRB and position. For P >= 2 positions at times
+t_0 to t_(P-1), the CFO of PRB n and layer l is::
+
+    c   = sum over antennas a, p = 0 .. P-2 of cmulc(Hp_p+1,la[n], Hp_p,la[n], 33, 0)
+    s   = max(0, bitlen(mag(c)) - 15)
+    a   = cordic_vector(Re c >>> s, Im c >>> s).angle        (a = 0 when c = 0)
+    w_nl = sat(rnd(a * Kc, 16), 16)
+    Kc  = round(2^16 * (P - 1) / (t_(P-1) - t_0))
+
+c is exact in 38 bits. ``w_nl`` is the phase advance per half-symbol, signed
+16 bits, full turn 2^16. Kc is a constant of the DMRS configuration. With one
+position, ``w_nl = 0``. Note that with unequal spacings the sum over position
+pairs weights them by amplitude, and the model does the same.
+
+For the reports, ckd_tint forms per layer the RSRP sum
+``sum over n, p, a of (Re Hp)² + (Im Hp)²`` (unsigned, exact in 48 bits) and
+the CFO sum ``sum over n of w_nl`` (signed, exact in 32 bits).
+
+Weights
+-------
+
+ckd_wgt solves each PRB n of segment s with the estimates Hp of the segment's
+position and the loaded covariance R of the PRB's group.
+
+**Data scale.** The descriptor field ``dmrs_scale`` (UQ1.15, the data-to-DMRS
+amplitude ratio) is combined once per job with sqrt(2) to
+``g = usat(rnd(dmrs_scale * 46341, 15), 17)`` (UQ2.15). Then::
+
+    H_al = sat(rnd(Hp_la[n] * g, 15), 16)
+
+H is the channel of a unit-power data symbol in grid units, a 4 × 4 complex
+matrix (antennas by layers) whose unused rows and columns are zero.
+
+**Matrix.** ``A = H·H^H + R``, formed exactly in 40 bits::
+
+    A_ab = sum over l of cmulc(H_al, H_bl, 33, 0)  +  64 * R_ab
+
+The solve reads the lower triangle, where ``R_ab = conj(R_ba)`` for a > b.
+
+**Normalisation.** One exponent t per solve scales A by 2^-2t and H by
+2^-t::
+
+    t   = floor((bitlen(max_a A_aa) - 29) / 2)
+    An  = sat(shr(A, 2t), 32)
+
+The largest diagonal of An lies in [2^28, 2^30). t lies in -15 to 4, and
+t = -15 only for A = 0. H is not rounded here. It enters the solve below with
+8 - t >= 4 extra bits, because at 30 dB a rounded H would no longer match the
+H inside A closely enough for 1 - beta.
+
+**LDL.** A = L·D·L^H with L unit lower triangular is computed on the Schur
+complement S, which starts as the lower triangle of An (32-bit, complex off the
+diagonal, real on it). For k = 0 to 3:
+
+1. The pivot is ``D_k = Re S_kk``. If D_k <= 0 the pivot is zero, and then
+   ``Y_k = 0``, ``b_k = 0`` and every ``Lq_ik = 0``.
+2. Otherwise the reciprocal is refined by one Newton step beyond ckd_recip,
+   because an error of 2^-14 in a large pivot's reciprocal would move the
+   smallest pivots by tens of percent at 30 dB::
+
+       b_k = bitlen(D_k)
+       Dn  = D_k << (31 - b_k)                  (bit 30 set)
+       y   = recip(Dn >> 15)
+       e   = 2^46 - Dn * y                      (signed, exact)
+       Y_k = usat(y * 2^16 + rnd(y * e, 30), 32)
+
+   ``1/D_k ~ Y_k * 2^(-31-b_k)``, so the pivot keeps its own exponent b_k and a
+   32-bit mantissa.
+3. The column of L for i > k, as a 24-bit mantissa with the column's own
+   exponent f_k::
+
+       s_k = 24 + ceil(b_k / 2)
+       f_k = 7 + floor(b_k / 2)
+       Lq_ik = sat(rnd(S_ik * Y_k, s_k), 24)    (L_ik = Lq_ik * 2^-f_k)
+
+4. The Schur update for i >= j > k (real part only on the diagonal)::
+
+       S_ij = sat(S_ij - rnd(Lq_ik * conj(S_jk), f_k), 32)
+
+**Solve.** Per layer l, forward substitution gives Z = L^-1·H·2^-t with 8
+fraction bits, and the back substitution gives X = An^-1·H·2^-t with 40
+fraction bits::
+
+    zq_il = sat(H_il * 2^(8-t) - sum over k < i of rnd(Lq_ik * zq_kl, f_k), 26)
+    xq_il = sat(shr(zq_il * Y_i, b_i - 1)
+                - sum over k > i of rnd(conj(Lq_ki) * xq_kl, f_i), 40)
+
+The back substitution runs i = 3 down to 0. A zero pivot contributes nothing
+to its own term.
+
+**Bias.** ``beta_l = h_l^H A^-1 h_l`` is formed from Z, which is positive term
+by term and needs no back substitution::
+
+    P_il   = (Re zq_il)² + (Im zq_il)²
+    beta_l = min(sum over i of rnd(shr(P_il, b_i - 7) * Y_i, 30), 2^24 - 1)
+
+beta is UQ0.24 and below 1.
+
+**Weights.** W = X^H, stored per layer as 16-bit mantissas with one exponent::
+
+    sh_l  = max(0, bitlen(OR over a of mag(xq_al)) - 15)
+    W_la  = sat(shr(Re xq_al, sh_l), 16) + j * sat(-shr(Im xq_al, sh_l), 16)
+    E_l   = 40 + t - sh_l
+
+The weight in grid units is ``W_la * 2^-E_l``. E_l lies in 0 to 44 and is
+stored in 6 bits.
+
+**SINR and inverse bias.** Per layer::
+
+    om         = 2^24 - beta
+    (mo, bo)   = norm16(om),   ro = recip(mo)
+    sinr       = usat(shr(beta * ro, 7 + bo), 24)       (UQ16.8)
+    (mb, bb)   = norm16(beta), ib = recip(mb)           (beta >= 1)
+    ib = 0, bb = 1                                      (beta = 0)
+
+sinr is beta/(1 - beta). ``1/beta ~ ib * 2^(9-bb)``, stored as the 16-bit
+mantissa ib and the exponent bb (1 to 24).
+
+**DFT-s-OFDM.** The single layer's bias is averaged over the segment's N PRBs
+and the mean replaces every PRB's beta in the two formulas above::
+
+    (mN, bN) = norm16(N),  yN = recip(mN)
+    beta_seg = min(rnd((sum over n of beta_n) * yN, 15 + bN), 2^24 - 1)
+
+ckd_wgt sends the mean with the segment header after the segment's last PRB,
+and ckd_eq uses its ib, bb and sinr for every RE of the segment.
+
+**Report sums.** Per layer, ckd_wgt adds the sinr of every PRB and segment
+(sum exact in 40 bits), using the segment value for every PRB of a DFT-s-OFDM
+segment.
+
+Equalizer
+---------
+
+For a data RE at subcarrier k of data symbol l_d in segment s (position time
+t_s), ckd_eq reads the weights of PRB k div 12 and computes per layer::
+
+    acc_l = sum over antennas a of cmul(W_la, y_a(k), 33, 0)      (exact, 35 bits)
+    u_l   = sat(shr(acc_l, E_l - 20), 24)                        (beta·x, Q3.20)
+    o_l   = sat(shr(u_l * ib_l, bb_l - 1), 16)                   (x, Q3.12)
+
+The products of antennas that are not in use are zero. The layer's timing ramp
+and its CFO over the distance to the position are then removed in one
+rotation::
+
+    psi_l = (pr_l(k) - w_nl * (2*l_d - t_s)) mod 2^16
+    x_l   = cmul(o_l, rot(psi_l), 16, 15)
+
+``pr_l(k)`` is the phase defined for ckd_ls with the job's slope, and w_nl is
+the CFO of the PRB. The output is 16-bit I and Q per layer in Q3.12, so a
+unit-power constellation has an RMS of 2^12. Each RE carries the sinr of its
+PRB (UQ16.8, 24 bits) per layer.
+
+For DFT-s-OFDM the same formulas run per subcarrier before the IDFT, with the
+segment's ib, bb and sinr. ckd_tdec takes the Q3.12 values and delivers the
+unitary IDFT, ``x(n) = (1/sqrt(M_sc)) * sum of X(k)·exp(j2πkn/M_sc)``, in Q3.12
+to ckd_llr.
+
+LLR
+---
+
+ckd_llr computes max-log LLRs for the Gray mappings of TS 38.211 section 5.1.
+An LLR is ``ln(P(b = 0) / P(b = 1))``, so a positive LLR means that bit 0 is
+more likely. The output is a signed byte in Q5.2 (0.25 per LSB), clamped to
+-127 to 127. For each RE and layer the Q_m LLRs are written in the order b(0)
+to b(Q_m - 1).
+
+**Levels.** For 16QAM, 64QAM and 256QAM (q = Q_m/2 bits per dimension) and for
+QPSK (q = 1), the I component carries bits b(0), b(2), ... and the Q component
+b(1), b(3), .... With the bits of one dimension named c_0 to c_(q-1) in that
+order, the level is::
+
+    T_q = 1,   T_j = 2^(q-j) - (1 - 2 c_j) * T_(j+1)   for j = q-1 down to 1
+    level = (1 - 2 c_0) * T_1
+
+which is an odd integer from -(2^q - 1) to 2^q - 1. A constellation point is
+``(level_I + j·level_Q) / sqrt(Nm)`` with Nm = 2, 10, 42, 170 for QPSK, 16QAM,
+64QAM and 256QAM.
+
+**Scaling.** Per layer and RE the sinr is combined with 1/Nm into a 16-bit
+mantissa gm and an exponent gb, and each component X of the equalized value
+(Q3.12) is taken to level units (Q5.10)::
+
+    g        = sinr * Kn                       (exact, 47 bits)
+    (gm, gb) = norm16(g)                       (g >= 1)
+    U        = sat(rnd(X * Kq, 15), 16)
+
+    Kn = 8388608, 1677722, 399458, 98690       (round(2^24/Nm))
+    Kq = 11585, 25905, 53090, 106811           (round(2^13·sqrt(Nm)))
+
+The values are listed for QPSK, 16QAM, 64QAM and 256QAM. When g = 0 every LLR
+of the RE and layer is zero.
+
+**Metric.** For bit c_j of a dimension, s0 and s1 are the levels nearest to U
+among those with c_j = 0 and c_j = 1 (a tie can take either, the metric is the
+same). Then::
+
+    mt  = (s0 - s1) * (2*U - 1024*(s0 + s1))          (exact, 23 bits)
+    LLR = min(max(rnd(gm * mt, 56 - gb), -127), 127)
+
+mt is the difference of the squared distances to the two nearest levels in
+units of 2^-10.
+
+**pi/2-BPSK.** The one bit of symbol i is carried on (1 + j)/sqrt(2) rotated by
+i·π/2, where i is the index of the symbol in the layer's codeword. For odd i the
+equalized value (XI, XQ) is first replaced by (XQ, -XI). Then with Nm = 2 and
+U_I, U_Q from both components, ``mt = 4 * (U_I + U_Q)`` and the LLR follows as
+above. The sample count of a DFT-s-OFDM symbol is even, so the parity of i is
+the parity of the sample index within its symbol.
+
+Reports
+-------
+
+The completion record carries four values per layer, computed by ckd_llr from
+the sums that travel with the data. Decibels are formed without a divide from
+a leading-one position and a 128-entry table::
+
+    dBq(v), v >= 1:
+        b   = bitlen(v)
+        m8  = v >> (b - 8) for b > 8, v << (8 - b) otherwise     (128 .. 255)
+        dBq = rnd((b - 1) * 197283 + LG[m8 - 128], 8)
+    LG[i] = round(2^16 * 10*log10(1 + (i + 0.5)/128)),   i = 0 .. 127
+    dBq(0) = -32768
+
+dBq(v) is 10·log10(v) in Q8.8, and 197283 is round(2^16·10·log10(2)).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Field
+     - Value
+     - Unit
+   * - ``sinr``
+     - ``sat(dBq(sum of sinr) - dBq(N·N_seg) - 6165, 16)``
+     - dB, Q8.8, mean of the linear SINR over PRBs and segments
+   * - ``rsrp``
+     - ``sat(dBq(RSRP sum) - dBq(N·P·N_ant) - 22348, 16)``
+     - dB, Q8.8, relative to a complex RE of magnitude 2^15
+   * - ``timing``
+     - ``sat(rnd(-slope_l, 8), 16)``
+     - T_c = 1/(480,000 · 4096) s of TS 38.211 section 4.1
+   * - ``cfo``
+     - ``sat(rnd(w_l * 28000, 15), 16)``
+     - Hz
+
+Here N is the PRB count, N_seg the number of segments, P the number of
+positions and N_ant the antenna count. 6165 removes the 2^8 scale of sinr.
+22348 adds 3.01 dB for the 1/sqrt(2) of the estimates and subtracts 90.31 dB
+for full scale. The timing and CFO units assume the 30 kHz subcarrier spacing
+of this release, so one slope LSB is 1/256 T_c and one CFO LSB is 28000/2^15
+Hz per half-symbol of 0.5 ms/28. The mean CFO phase of layer l is::
+
+    (mN, bN) = norm16(N),  yN = recip(mN)
+    w_l = sat(rnd((sum over n of w_nl) * yN, 15 + bN), 16)
+
+A positive timing value is a late arrival. The report fields of unused layers
+are zero.
+
+Special cases
+-------------
+
+**All-zero grid.** Every LS value, slope, estimate and residual is zero, so R
+equals the diagonal loading and A = 64·diag_load·I. H is zero, so Z, X and beta
+are zero. beta = 0 gives ib = 0, so every equalized value and LLR is zero, and
+sinr is zero. The slope and CFO are zero because their correlations are zero.
+RSRP and SINR report -128 dB.
+
+**Rank deficiency and zero loading.** A pivot at or below zero is treated as a
+zero pivot, its reciprocal is zero and its column of L is zero, so the solve
+stays finite. With diag_load = 0 and an all-zero grid, A = 0, t = -15 and every
+pivot is zero. Firmware should load the diagonal with at least the expected
+noise floor, because X saturates at 40 bits when the smallest eigenvalue of An
+falls below about 2^2.
+
+**Saturated input.** Every stage saturates as stated. The sums that are stated
+exact cannot overflow for any 16-bit grid.
+
+Stream formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Stream
+     - Values
+   * - grid
+     - y, 16-bit I and Q per antenna
+   * - pilot
+     - present, neg_i and neg_q per layer, and one 16-bit complex sequence value
+       (Q2.14)
+   * - LS
+     - d, 16-bit complex per layer and antenna, for one pilot index m and its
+       allocation-relative PRB
+   * - slope
+     - slope_l, signed 24 bits, full turn 2^24 per subcarrier
+   * - residual
+     - y and the pilots as received; after ckd_fint also fr per layer and antenna
+   * - channel
+     - Hp, 16-bit complex per layer and antenna, one PRB and position
+   * - covariance
+     - R with loading, 16 signed 32-bit values, units 2^6 grid LSB²
+   * - weights
+     - W (16-bit complex) and E_l (6 bits), ib (16 bits) and bb (6 bits), sinr
+       (UQ16.8, 24 bits), w_nl (16 bits) per layer
+   * - equalized
+     - x_l, Q3.12 complex, and sinr (UQ16.8) per layer
+   * - LLR
+     - signed bytes, Q5.2, -127 to 127
