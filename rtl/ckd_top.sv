@@ -426,7 +426,7 @@ module ckd_top
   // a stream may be valid only while its consumer is clocked
   `define CKD_ASSERT_CLOCKED(valid, unit) \
     assert property (@(posedge clk_i) disable iff (!rst_n) (valid) |-> clk_en[unit]) \
-    else $error("%m: %s valid while %s is gated", `"valid`", unit.name());
+    else $error("%m: %s valid while %s is gated", `"valid`", `"unit`");
 
   `CKD_ASSERT_CLOCKED(gather_valid, UnitDma)
   `CKD_ASSERT_CLOCKED(desc_req_valid, UnitDma)
