@@ -6,7 +6,7 @@ JOBS    ?= $(shell nproc)
 
 UNIT_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)))
 
-.PHONY: all lint elab test unit-test clean
+.PHONY: all lint elab test unit-test formal clean
 
 all: lint elab test
 
@@ -23,6 +23,7 @@ lint:
 	@for dir in $(UNIT_DIRS); do \
 	  if grep -q '^lint:' $$dir/Makefile; then $(MAKE) -C $$dir lint || exit 1; fi; \
 	done
+	python3 rtl/gen/ckd_dmrs_jump_gen.py --check
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -33,6 +34,11 @@ unit-test: model-deps
 
 test: model-deps
 	@dv/run_suite.sh model-test $(UNIT_DIRS) tb-test
+
+FORMAL_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/formal/*/Makefile)))
+
+formal:
+	@for dir in $(FORMAL_DIRS); do $(MAKE) -C $$dir formal || exit 1; done
 
 clean:
 	rm -rf $(BUILD)

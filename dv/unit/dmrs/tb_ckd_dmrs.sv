@@ -1,0 +1,431 @@
+module tb_ckd_dmrs;
+  import ckd_pkg::*;
+
+  localparam cfg_t Cfg = CfgDefault;
+  localparam int unsigned PositionCycles = 32;
+  localparam int unsigned LayerFields = 7;
+  localparam int unsigned IdleTimeout = 2000;
+  localparam int unsigned BubbleFreeEntries = 32;
+  localparam longint unsigned CycleLimit = 2_000_000;
+  localparam int AbortNone = 0;
+  localparam int AbortFlush = 1;
+  localparam int AbortReset = 2;
+
+  class dmrs_case;
+    string name;
+    int carrier_start;
+    int prb_start;
+    int prb_count;
+    int type2;
+    int slot;
+    int scramble;
+    int enable;
+    int backpressure;
+    int abort;
+    int abort_after;
+    int layer[MaxLayers][LayerFields];
+    gather_cmd_t commands[$];
+    int counts[$];
+    logic [31:0] expected[$];
+  endclass
+
+  logic clk;
+  logic rst_n;
+  logic flush;
+  job_t job;
+  logic cmd_valid;
+  logic cmd_ready;
+  gather_cmd_t cmd;
+  logic seq_fill_ready;
+  logic pilot_valid;
+  logic pilot_ready;
+  pilot_t pilot;
+  logic idle;
+
+  ckd_dmrs #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .flush_i          (flush),
+      .job_i            (job),
+      .pilot_cmd_valid_i(cmd_valid),
+      .pilot_cmd_ready_o(cmd_ready),
+      .pilot_cmd_i      (cmd),
+      .seq_fill_valid_i (1'b0),
+      .seq_fill_ready_o (seq_fill_ready),
+      .seq_fill_i       ('0),
+      .pilot_valid_o    (pilot_valid),
+      .pilot_ready_i    (pilot_ready),
+      .pilot_o          (pilot),
+      .idle_o           (idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // vector file
+  dmrs_case cases[$];
+
+  function automatic void fail_parse(string path, string what);
+    $fatal(1, "%s: cannot parse %s", path, what);
+  endfunction
+
+  task automatic read_vectors(string path);
+    int fd;
+    string token;
+    dmrs_case item;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "%s: cannot open", path);
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
+      if (token == "case") begin
+        item = new();
+        if ($fscanf(fd, "%s", item.name) != 1) fail_parse(path, "case");
+      end else if (token == "job") begin
+        if ($fscanf(
+                fd,
+                "%d %d %d %d %d %d %d %d %d %d",
+                item.carrier_start,
+                item.prb_start,
+                item.prb_count,
+                item.type2,
+                item.slot,
+                item.scramble,
+                item.enable,
+                item.backpressure,
+                item.abort,
+                item.abort_after
+            ) != 10)
+          fail_parse(path, "job");
+      end else if (token == "layer") begin
+        int index;
+        int fields[LayerFields];
+        if ($fscanf(
+                fd,
+                "%d %d %d %d %d %d %d %d",
+                index,
+                fields[0],
+                fields[1],
+                fields[2],
+                fields[3],
+                fields[4],
+                fields[5],
+                fields[6]
+            ) != 8 || index >= MaxLayers)
+          fail_parse(path, "layer");
+        foreach (fields[field]) item.layer[index][field] = fields[field];
+      end else if (token == "cmd") begin
+        int pass;
+        int symbol;
+        int pair;
+        int count;
+        gather_cmd_t command;
+        if ($fscanf(fd, "%d %d %d %d", pass, symbol, pair, count) != 4) fail_parse(path, "cmd");
+        command = '0;
+        command.pass = pass_e'(pass);
+        command.symbol = symbol_t'(symbol);
+        command.pair = pair[0];
+        item.commands.push_back(command);
+        item.counts.push_back(count);
+        for (int entry = 0; entry < count; entry++) begin
+          logic [31:0] word;
+          if ($fscanf(fd, "%h", word) != 1) fail_parse(path, "pilot");
+          item.expected.push_back(word);
+        end
+      end else if (token == "end") begin
+        if (item == null || item.commands.size() == 0) fail_parse(path, "case without commands");
+        cases.push_back(item);
+        item = null;
+      end else begin
+        fail_parse(path, token);
+      end
+    end
+    $fclose(fd);
+    if (cases.size() == 0) $fatal(1, "%s: no cases", path);
+  endtask
+
+  function automatic job_t make_job(dmrs_case item);
+    job_t value;
+    // fields the unit must ignore are random
+    for (int bit_index = 0; bit_index < $bits(job_t); bit_index++) begin
+      value[bit_index] = 1'($urandom_range(1));
+    end
+    value.dfts = 1'b0;
+    value.carrier_start = CrbWidth'(item.carrier_start);
+    value.prb_start = prb_t'(item.prb_start);
+    value.prb_count = prb_t'(item.prb_count);
+    value.dmrs_type2 = item.type2[0];
+    value.slot_number = 5'(item.slot);
+    value.cdm_scramble_en = item.scramble[0];
+    value.layer_enable = MaxLayers'(item.enable);
+    for (int index = 0; index < MaxLayers; index++) begin
+      value.layer[index].nid0 = 16'(item.layer[index][0]);
+      value.layer[index].nid1 = 16'(item.layer[index][1]);
+      value.layer[index].nscid = item.layer[index][2][0];
+      value.layer[index].cdm_group = 2'(item.layer[index][3]);
+      value.layer[index].delta = 3'(item.layer[index][4]);
+      value.layer[index].wf_neg = item.layer[index][5][0];
+      value.layer[index].wt_neg = item.layer[index][6][0];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] pack_pilot(pilot_t value);
+    logic [31:0] word;
+    word = {2'd0, value.sc, value.symbol, value.second, value.last, 12'd0};
+    for (int index = 0; index < MaxLayers; index++) begin
+      word[3*index+:3] = {
+        value.layer[index].present, value.layer[index].neg_i, value.layer[index].neg_q
+      };
+    end
+    return word;
+  endfunction
+
+  // checker state
+  logic [31:0] expected[$];
+  int errors;
+  int checked;
+  int backpressure;
+  bit expect_first;
+  bit first_seen;
+  longint unsigned accept_cycle[$];
+  bit accept_idle[$];
+  int latency_max_idle;
+  int latency_max;
+  int latency_checked;
+  int case_bubbles;
+  bit case_started;
+  int case_received;
+
+  // random backpressure
+  always @(posedge clk) begin
+    pilot_ready <= $urandom_range(99) >= backpressure;
+  end
+
+  // command acceptance
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) begin
+      accept_cycle.push_back(cycle);
+      accept_idle.push_back(idle);
+    end
+  end
+
+  // pilot checks
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (pilot_valid && expect_first && !first_seen) begin
+        int latency;
+        if (accept_cycle.size() == 0) begin
+          $display("error: pilot without a command");
+          errors++;
+        end else begin
+          latency = int'(cycle - accept_cycle[0]);
+          if (latency > latency_max) latency_max = latency;
+          if (accept_idle[0]) begin
+            latency_checked++;
+            if (latency > latency_max_idle) latency_max_idle = latency;
+            if (latency > PositionCycles) begin
+              $display("error: first pilot %0d cycles after its command, limit %0d", latency,
+                       PositionCycles);
+              errors++;
+            end
+          end
+          void'(accept_cycle.pop_front());
+          void'(accept_idle.pop_front());
+        end
+        first_seen <= 1'b1;
+      end
+      if (case_started && !pilot_valid && expected.size() > 0) case_bubbles++;
+      if (pilot_valid) case_started <= 1'b1;
+      if (pilot_valid && pilot_ready) begin
+        logic [31:0] actual;
+        actual = pack_pilot(pilot);
+        case_received++;
+        if (expected.size() == 0) begin
+          $display("error: unexpected pilot %08x", actual);
+          errors++;
+        end else begin
+          logic [31:0] want;
+          want = expected.pop_front();
+          checked++;
+          if (actual !== want || pilot.seq_value !== '0) begin
+            if (errors < 20) begin
+              $display("error: pilot %08x, expected %08x (sc %0d symbol %0d)", actual, want,
+                       want[31:18], want[17:14]);
+            end
+            errors++;
+          end
+        end
+        if (pilot.last) begin
+          expect_first <= 1'b1;
+          first_seen   <= 1'b0;
+        end else begin
+          expect_first <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int waited = 0;
+    while (!idle || expected.size() > 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IdleTimeout * 8) $fatal(1, "unit not idle after %0d cycles", waited);
+    end
+  endtask
+
+  task automatic send_commands(dmrs_case item, int first);
+    for (int index = first; index < item.commands.size(); index++) begin
+      if (item.backpressure != 0) begin
+        wait_cycles($urandom_range(2));
+        if ($urandom_range(3) == 0) begin
+          while (!idle) @(posedge clk);
+        end
+      end
+      @(negedge clk);
+      cmd_valid = 1'b1;
+      cmd = item.commands[index];
+      @(posedge clk);
+      while (!cmd_ready) @(posedge clk);
+      @(negedge clk);
+      cmd_valid = 1'b0;
+      cmd = gather_cmd_t'($urandom());
+    end
+  endtask
+
+  task automatic run_case(dmrs_case item);
+    bit bubble_free;
+    wait_idle();
+    @(negedge clk);
+    job = make_job(item);
+    backpressure = item.backpressure;
+    case_bubbles = 0;
+    case_started = 1'b0;
+    case_received = 0;
+    foreach (item.expected[index]) expected.push_back(item.expected[index]);
+    bubble_free = item.backpressure == 0;
+    foreach (item.counts[index]) bubble_free &= item.counts[index] >= BubbleFreeEntries;
+
+    if (item.abort == AbortNone) begin
+      send_commands(item, 0);
+      wait_idle();
+      if (bubble_free && case_bubbles != 0) begin
+        $display("error: %s: %0d empty cycles between pilots without backpressure", item.name,
+                 case_bubbles);
+        errors++;
+      end
+    end else begin
+      fork
+        send_commands(item, 0);
+      join_none
+      while (case_received < item.abort_after) @(posedge clk);
+      disable fork;
+      if (item.abort == AbortFlush) begin
+        @(negedge clk);
+        cmd_valid = 1'b0;
+        flush = 1'b1;
+        @(negedge clk);
+        flush = 1'b0;
+      end else begin
+        // reset between clock edges, as an asynchronous reset may arrive
+        #2;
+        rst_n = 1'b0;
+        cmd_valid = 1'b0;
+        #1;
+        if (pilot_valid || !idle) begin
+          $display("error: %s: pilot valid or busy in reset", item.name);
+          errors++;
+        end
+        wait_cycles(2);
+        @(negedge clk);
+      end
+      expected.delete();
+      accept_cycle.delete();
+      accept_idle.delete();
+      expect_first = 1'b1;
+      first_seen   = 1'b0;
+      if (item.abort == AbortReset) begin
+        // the whole job again, its first command in the first cycle after reset
+        foreach (item.expected[index]) expected.push_back(item.expected[index]);
+        rst_n = 1'b1;
+        cmd_valid = 1'b1;
+        cmd = item.commands[0];
+        @(posedge clk);
+        if (!cmd_ready) begin
+          $display("error: %s: command refused in the first cycle after reset", item.name);
+          errors++;
+          while (!cmd_ready) @(posedge clk);
+        end
+        @(negedge clk);
+        cmd_valid = 1'b0;
+        send_commands(item, 1);
+        wait_idle();
+      end else if (!idle) begin
+        $display("error: %s: not idle after flush", item.name);
+        errors++;
+      end
+    end
+    $display("%-24s prb %4d+%-3d crb %4d type %0d commands %0d pilots %0d bubbles %0d", item.name,
+             item.prb_start, item.prb_count, item.carrier_start, item.type2 + 1,
+             item.commands.size(), case_received, case_bubbles);
+  endtask
+
+  initial begin
+    string path;
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "missing +vectors=<file>");
+    read_vectors(path);
+
+    errors = 0;
+    checked = 0;
+    backpressure = 0;
+    expect_first = 1'b1;
+    first_seen = 1'b0;
+    latency_max = 0;
+    latency_max_idle = 0;
+    latency_checked = 0;
+    flush = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    job = '0;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    foreach (cases[index]) run_case(cases[index]);
+    wait_idle();
+
+    if (!seq_fill_ready) begin
+      $display("error: sequence fill not ready");
+      errors++;
+    end
+    if (latency_checked == 0) begin
+      $display("error: no command was timed from idle");
+      errors++;
+    end
+    $display("cases %0d, pilots checked %0d, errors %0d", cases.size(), checked, errors);
+    $display("command to first pilot: at most %0d cycles from idle (%0d commands), %0d overall",
+             latency_max_idle, latency_checked, latency_max);
+    if (errors != 0) $fatal(1, "FAIL");
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    wait (cycle == CycleLimit);
+    $fatal(1, "time-out after %0d cycles", CycleLimit);
+  end
+
+endmodule

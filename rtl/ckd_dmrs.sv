@@ -1,0 +1,387 @@
+module ckd_dmrs
+  import ckd_pkg::*;
+  import ckd_dmrs_jump_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        flush_i,
+    input  job_t        job_i,
+    input  logic        pilot_cmd_valid_i,
+    output logic        pilot_cmd_ready_o,
+    // position and last flags are not needed, the PRB range closes each command
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gather_cmd_t pilot_cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        seq_fill_valid_i,
+    output logic        seq_fill_ready_o,
+    input  seq_fill_t   seq_fill_i,
+    output logic        pilot_valid_o,
+    input  logic        pilot_ready_i,
+    output pilot_t      pilot_o,
+    output logic        idle_o
+);
+
+  localparam int unsigned Layers = Cfg.NumLayers;
+  localparam int unsigned Engines = 2 * Layers;
+  localparam int unsigned ChunkWidth = $clog2(ChunkPrbs) > 0 ? $clog2(ChunkPrbs) : 1;
+  localparam int unsigned ScInPrbWidth = 4;
+  localparam int unsigned PositionCycles = 32;
+  localparam int unsigned BitsPerBlock = 4;
+
+  typedef logic [ChunkWidth-1:0] chunk_t;
+  typedef logic [ScInPrbWidth-1:0] sc_in_prb_t;
+
+  typedef enum logic [1:0] {
+    PrepIdle,
+    PrepCinit,
+    PrepJump,
+    PrepReady
+  } prep_state_e;
+
+  // the sequence RAM path for transform precoding is not built, so fill beats are dropped
+  assign seq_fill_ready_o = 1'b1;
+
+  // command capture and positioning
+  prep_state_e prep_state_q;
+  symbol_t     prep_symbol_q;
+  logic        prep_pair_q;
+  logic        cmd_accept;
+  logic        cinit_valid;
+  logic        jump_done;
+  logic        handoff;
+
+  assign pilot_cmd_ready_o = prep_state_q == PrepIdle;
+  assign cmd_accept = pilot_cmd_valid_i && pilot_cmd_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_state_q  <= PrepIdle;
+      prep_symbol_q <= '0;
+      prep_pair_q   <= 1'b0;
+    end else if (flush_i) begin
+      prep_state_q <= PrepIdle;
+    end else begin
+      unique case (prep_state_q)
+        PrepIdle: begin
+          if (cmd_accept) begin
+            prep_state_q  <= PrepCinit;
+            prep_symbol_q <= pilot_cmd_i.symbol;
+            prep_pair_q   <= pilot_cmd_i.pair;
+          end
+        end
+        PrepCinit: begin
+          if (cinit_valid) begin
+            prep_state_q <= PrepJump;
+          end
+        end
+        PrepJump: begin
+          if (jump_done) begin
+            prep_state_q <= PrepReady;
+          end
+        end
+        PrepReady: begin
+          if (handoff) begin
+            prep_state_q <= PrepIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // c_init and start bit
+  gold_state_t [ MaxLayers-1:0][1:0] cinit;
+  logic        [JumpStages-1:0]      offset;
+
+  ckd_dmrs_cinit #(
+      .Cfg(Cfg)
+  ) u_cinit (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (flush_i),
+      .job_i   (job_i),
+      .start_i (cmd_accept),
+      .symbol_i(pilot_cmd_i.symbol),
+      .valid_o (cinit_valid),
+      .cinit_o (cinit),
+      .offset_o(offset)
+  );
+
+  // jump ahead, engine 2k + s holds layer k at symbol s of the pair
+  gold_state_t [Engines-1:0] jump_init;
+  gold_state_t [Engines-1:0] jump_x2;
+  gold_state_t               jump_x1;
+  logic        [Engines-1:0] jump_enable;
+
+  for (genvar layer = 0; layer < Layers; layer++) begin : g_engine
+    for (genvar symbol = 0; symbol < 2; symbol++) begin : g_symbol
+      assign jump_init[2*layer+symbol] = cinit[layer][symbol];
+      assign jump_enable[2*layer+symbol] = job_i.layer_enable[layer] &&
+          (symbol == 0 || prep_pair_q);
+    end
+  end
+
+  ckd_dmrs_jump #(
+      .Engines(Engines)
+  ) u_jump (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
+      .start_i  (cinit_valid && prep_state_q == PrepCinit),
+      .offset_i (offset),
+      .enable_i (jump_enable),
+      .x2_init_i(jump_init),
+      .done_o   (jump_done),
+      .x1_o     (jump_x1),
+      .x2_o     (jump_x2)
+  );
+
+  // emission over the PRB range
+  logic       emit_valid_q;
+  symbol_t    emit_symbol_q;
+  logic       emit_pair_q;
+  sc_t        sc_q;
+  sc_in_prb_t sc_in_prb_q;
+  prb_t       prb_q;
+  prb_t       prb_last_q;
+  chunk_t     chunk_index_q;
+  sc_t        chunk_sc_q;
+  prb_t       chunk_prb_q;
+  logic       second_q;
+  logic       skid_ready;
+  logic       emit_fire;
+  logic       prb_end;
+  logic       last_prb;
+  logic       chunk_end;
+  logic       entry_last;
+  sc_t        first_sc;
+
+  assign emit_fire = emit_valid_q && skid_ready;
+  assign prb_end = sc_in_prb_q == sc_in_prb_t'(SubcarriersPerPrb - 1);
+  assign last_prb = prb_q == prb_last_q;
+  assign chunk_end = prb_end && (chunk_index_q == chunk_t'(ChunkPrbs - 1) || last_prb);
+  assign entry_last = prb_end && last_prb && (!emit_pair_q || second_q);
+  assign handoff = prep_state_q == PrepReady && (!emit_valid_q || (emit_fire && entry_last));
+  assign first_sc = (sc_t'(job_i.prb_start) << 3) + (sc_t'(job_i.prb_start) << 2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_valid_q  <= 1'b0;
+      emit_symbol_q <= '0;
+      emit_pair_q   <= 1'b0;
+      sc_q          <= '0;
+      sc_in_prb_q   <= '0;
+      prb_q         <= '0;
+      prb_last_q    <= '0;
+      chunk_index_q <= '0;
+      chunk_sc_q    <= '0;
+      chunk_prb_q   <= '0;
+      second_q      <= 1'b0;
+    end else if (flush_i) begin
+      emit_valid_q <= 1'b0;
+    end else if (handoff) begin
+      emit_valid_q  <= 1'b1;
+      emit_symbol_q <= prep_symbol_q;
+      emit_pair_q   <= prep_pair_q;
+      sc_q          <= first_sc;
+      sc_in_prb_q   <= '0;
+      prb_q         <= job_i.prb_start;
+      prb_last_q    <= job_i.prb_start + job_i.prb_count - 1'b1;
+      chunk_index_q <= '0;
+      chunk_sc_q    <= first_sc;
+      chunk_prb_q   <= job_i.prb_start;
+      second_q      <= 1'b0;
+    end else if (emit_fire) begin
+      if (entry_last) begin
+        emit_valid_q <= 1'b0;
+      end else if (!prb_end) begin
+        sc_q        <= sc_q + 1'b1;
+        sc_in_prb_q <= sc_in_prb_q + 1'b1;
+      end else if (emit_pair_q && chunk_end && !second_q) begin
+        // replay the chunk on the second symbol of the pair
+        second_q      <= 1'b1;
+        sc_q          <= chunk_sc_q;
+        sc_in_prb_q   <= '0;
+        prb_q         <= chunk_prb_q;
+        chunk_index_q <= '0;
+      end else begin
+        sc_q          <= sc_q + 1'b1;
+        sc_in_prb_q   <= '0;
+        prb_q         <= prb_q + 1'b1;
+        chunk_index_q <= chunk_end ? '0 : chunk_index_q + 1'b1;
+        if (chunk_end) begin
+          second_q    <= 1'b0;
+          chunk_sc_q  <= sc_q + 1'b1;
+          chunk_prb_q <= prb_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // cdm group pattern within the PRB
+  sc_in_prb_t                 sc_in_half;
+  logic                       block_end;
+  logic       [MaxLayers-1:0] present;
+  logic       [MaxLayers-1:0] kprime;
+
+  assign sc_in_half = sc_in_prb_q >= sc_in_prb_t'(SubcarriersPerPrb / 2) ?
+      sc_in_prb_q - sc_in_prb_t'(SubcarriersPerPrb / 2) : sc_in_prb_q;
+
+  always_comb begin
+    if (job_i.dmrs_type2) begin
+      block_end = sc_in_half == sc_in_prb_t'(SubcarriersPerPrb / 2 - 1);
+    end else begin
+      block_end = sc_in_prb_q[0];
+    end
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      present[layer] = 1'b0;
+      kprime[layer]  = 1'b0;
+      if (layer < Layers && job_i.layer_enable[layer]) begin
+        if (job_i.dmrs_type2) begin
+          present[layer] = sc_in_half == sc_in_prb_t'(job_i.layer[layer].delta) ||
+              sc_in_half == sc_in_prb_t'(job_i.layer[layer].delta) + 1'b1;
+          kprime[layer] = sc_in_half == sc_in_prb_t'(job_i.layer[layer].delta) + 1'b1;
+        end else begin
+          present[layer] = sc_in_prb_q[0] == job_i.layer[layer].delta[0] &&
+              job_i.layer[layer].delta[2:1] == 2'b00;
+          kprime[layer] = sc_in_prb_q[1];
+        end
+      end
+    end
+  end
+
+  // gold generators step once per block of 2 subcarriers (type 1) or 6 (type 2),
+  // so every cdm group in the block reads the same bits; in type 2 the k' = 1
+  // pilot takes the upper pair
+  logic [MaxLayers-1:0][BitsPerBlock-1:0] gold_bits;
+  gold_state_t [MaxLayers-1:0][1:0] load_x2;
+
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_load
+    for (genvar symbol = 0; symbol < 2; symbol++) begin : g_symbol
+      if (layer < Layers) begin : g_lane
+        assign load_x2[layer][symbol] = jump_x2[2*layer+symbol];
+      end else begin : g_absent
+        assign load_x2[layer][symbol] = '0;
+      end
+    end
+  end
+
+  ckd_dmrs_gold #(
+      .Cfg(Cfg)
+  ) u_gold (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (handoff),
+      .load_pair_i(prep_pair_q),
+      .enable_i   (job_i.layer_enable),
+      .x1_i       (jump_x1),
+      .x2_i       (load_x2),
+      .advance_i  (emit_fire && block_end),
+      .second_i   (second_q),
+      .wide_i     (job_i.dmrs_type2),
+      .bits_o     (gold_bits)
+  );
+
+  // qpsk signs with the w_f and w_t covers
+  pilot_t                 pilot_d;
+  logic   [MaxLayers-1:0] upper;
+  logic   [MaxLayers-1:0] flip;
+
+  always_comb begin
+    pilot_d        = '0;
+    pilot_d.sc     = sc_q;
+    pilot_d.symbol = emit_symbol_q + symbol_t'(second_q);
+    pilot_d.second = second_q;
+    pilot_d.last   = entry_last;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      upper[layer] = job_i.dmrs_type2 && kprime[layer];
+      flip[layer] = (job_i.layer[layer].wf_neg && kprime[layer]) ^
+          (job_i.layer[layer].wt_neg && second_q);
+      pilot_d.layer[layer].present = present[layer];
+      pilot_d.layer[layer].neg_i = present[layer] &&
+          ((upper[layer] ? gold_bits[layer][2] : gold_bits[layer][0]) ^ flip[layer]);
+      pilot_d.layer[layer].neg_q = present[layer] &&
+          ((upper[layer] ? gold_bits[layer][3] : gold_bits[layer][1]) ^ flip[layer]);
+    end
+  end
+
+  // output skid, so the consumer's ready drives only the skid and not the
+  // generator enables
+  ckd_skid #(
+      .T(pilot_t)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (emit_valid_q),
+      .in_ready_o (skid_ready),
+      .in_i       (pilot_d),
+      .out_valid_o(pilot_valid_o),
+      .out_ready_i(pilot_ready_i),
+      .out_o      (pilot_o)
+  );
+
+  assign idle_o = prep_state_q == PrepIdle && !emit_valid_q && !pilot_valid_o;
+
+`ifndef SYNTHESIS
+  // pilots emitted for the command in progress
+  int unsigned emitted_q;
+  int unsigned cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emitted_q <= 0;
+      cycles_q  <= 0;
+    end else begin
+      if (flush_i || handoff) begin
+        emitted_q <= 0;
+      end else if (emit_fire) begin
+        emitted_q <= emitted_q + 1;
+      end
+      if (cmd_accept) begin
+        cycles_q <= 1;
+      end else if (prep_state_q != PrepIdle && prep_state_q != PrepReady) begin
+        cycles_q <= cycles_q + 1;
+      end
+    end
+  end
+
+  logic stalled;
+  logic fill_known;
+  logic [MaxLayers-1:0] disabled_clear;
+
+  assign stalled = pilot_valid_o && !pilot_ready_i && !flush_i;
+  assign fill_known = !$isunknown(seq_fill_i);
+
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_disabled
+    assign disabled_clear[layer] = (layer < Layers && job_i.layer_enable[layer]) ||
+        pilot_o.layer[layer] == '0;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stalled |=> pilot_valid_o && $stable(
+      pilot_o
+  ))
+  else $error("%m: pilot changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_fire && entry_last |->
+      emitted_q + 1 == SubcarriersPerPrb * 32'(job_i.prb_count) * (emit_pair_q ? 32'd2 : 32'd1))
+  else $error("%m: pilot count of a command differs from its RE positions");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_valid_q |->
+      sc_q >= first_sc &&
+      32'(sc_q) < SubcarriersPerPrb * (32'(job_i.prb_start) + 32'(job_i.prb_count)))
+  else $error("%m: pilot outside the PRB range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pilot_valid_o |-> &disabled_clear)
+  else $error("%m: a disabled layer has a pilot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pilot_valid_o |-> pilot_o.seq_value == '0)
+  else $error("%m: sequence value without the sequence path");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jump_done |-> cycles_q <= PositionCycles)
+  else $error("%m: layers positioned later than %0d cycles", PositionCycles);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_fill_valid_i |-> job_i.dfts && fill_known)
+  else $error("%m: sequence fill for a CP-OFDM job or with unknown data");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pilot_cmd_valid_i |->
+      pilot_cmd_i.pass != PassData)
+  else $error("%m: pilot command for a data pass");
+`endif
+
+endmodule
