@@ -1,5 +1,3 @@
-// not built: this unit accepts every input and produces nothing, so a job that
-// needs it never completes
 module ckd_tint
   import ckd_pkg::*;
 #(
@@ -8,10 +6,16 @@ module ckd_tint
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
+    // only this unit's own job fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input job_t job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic chan_valid_i,
     output logic chan_ready_o,
+    // the end of each position is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     input chan_t chan_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic chan_req_valid_i,
     output logic chan_req_ready_o,
     input chan_req_t chan_req_i,
@@ -21,10 +25,560 @@ module ckd_tint
     output logic idle_o
 );
 
-  assign chan_ready_o = 1'b1;
-  assign chan_req_ready_o = 1'b1;
-  assign chan_rsp_valid_o = 1'b0;
-  assign chan_rsp_o = '0;
-  assign idle_o = 1'b1;
+  localparam int unsigned NumLayers = Cfg.NumLayers;
+  localparam int unsigned NumAntennas = Cfg.NumAntennas;
+  localparam int unsigned Prbs = Cfg.MaxPrbs;
+  localparam int unsigned AntennasPerBeat = (NumAntennas > 1) ? 2 : 1;
+  localparam int unsigned Beats = NumAntennas / AntennasPerBeat;
+  localparam int unsigned BeatWidth = (Beats > 1) ? $clog2(Beats) : 1;
+  localparam int unsigned ChanWords = Prbs * MaxPositions;
+  localparam int unsigned ChanAddrWidth = $clog2(ChanWords);
+  localparam int unsigned ChanBits = NumLayers * NumAntennas * $bits(cplx16_t);
+  localparam int unsigned CfoAddrWidth = $clog2(Prbs);
+  localparam int unsigned CfoBits = NumLayers * $bits(phase16_t);
+  localparam int unsigned TermWidth = 33;
+  localparam int unsigned CorrWidth = 38;
+  localparam int unsigned SquareWidth = 31;
+  localparam int unsigned PowerWidth = 32;
+  localparam int unsigned RsrpWidth = 48;
+  localparam int unsigned CfoSumWidth = 32;
+  // stages between the sweep counters and the accumulators
+  localparam int unsigned SweepStages = 4;
+
+  typedef enum logic [1:0] {
+    TintIdle    = 2'd0,
+    TintCollect = 2'd1,
+    TintDrain   = 2'd2,
+    TintServe   = 2'd3
+  } state_e;
+
+  typedef cplx16_t [NumLayers-1:0][NumAntennas-1:0] chan_word_t;
+  typedef phase16_t [NumLayers-1:0] cfo_word_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [BeatWidth-1:0] beat;
+    logic load;
+    logic corr;
+    logic start;
+    logic finish;
+  } sweep_tag_t;
+
+  typedef struct packed {
+    logic signed [CorrWidth-1:0] im;
+    logic signed [CorrWidth-1:0] re;
+  } corr_t;
+
+  state_e state_q;
+  logic out_of_reset_q;
+
+  // job constants
+  logic [NumLayers-1:0] layer_en_q;
+  logic [NumLayers-1:0][NumAntennas-1:0] lane_en_q;
+  logic [CfoAddrWidth-1:0] last_prb_q;
+  position_t last_position_q;
+  logic [15:0] cfo_scale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layer_en_q      <= '0;
+      lane_en_q       <= '0;
+      last_prb_q      <= '0;
+      last_position_q <= '0;
+      cfo_scale_q     <= '0;
+    end else begin
+      layer_en_q      <= job_i.layer_enable[NumLayers-1:0];
+      last_prb_q      <= CfoAddrWidth'(job_i.prb_count - 1'b1);
+      last_position_q <= position_t'(job_i.num_positions - 1'b1);
+      cfo_scale_q     <= job_i.cfo_scale;
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        for (int unsigned a = 0; a < NumAntennas; a++) begin
+          lane_en_q[l][a] <= job_i.layer_enable[l] && job_i.antenna_enable[a];
+        end
+      end
+    end
+  end
+
+  // channel stream
+  logic chan_accept;
+  logic job_start;
+  logic est_done;
+  logic last_position_in;
+  prb_t ready_prbs_q;
+  position_t position_q;
+  slope_t slope_q;
+  logic sweep_read;
+
+  // the sweep reads the RAM on its own cycles, so the stream waits for them
+  assign chan_ready_o = out_of_reset_q && (state_q != TintDrain) && !sweep_read;
+  assign chan_accept = chan_valid_i && chan_ready_o;
+  assign job_start = chan_accept && ((state_q == TintIdle) || (state_q == TintServe));
+  assign est_done = chan_accept && chan_i.last_of_est;
+  assign last_position_in = (chan_i.position == last_position_q);
+
+  always_ff @(posedge clk_i) begin
+    if (est_done) begin
+      slope_q <= chan_i.slope;
+    end
+    if (chan_accept) begin
+      position_q <= chan_i.position;
+    end
+  end
+
+  // sweep counters, a PRB is swept once its last position is stored
+  prb_t sweep_prb_q;
+  position_t sweep_position_q;
+  logic [BeatWidth-1:0] sweep_beat_q;
+  logic sweep_go;
+  logic last_beat;
+  logic last_position;
+  sweep_tag_t sweep_tag;
+  sweep_tag_t [SweepStages-1:0] tag_q;
+  logic write_done;
+
+  assign sweep_go = ((state_q == TintCollect) || (state_q == TintDrain))
+      && (sweep_prb_q < ready_prbs_q);
+  assign last_beat = (sweep_beat_q == BeatWidth'(Beats - 1));
+  assign last_position = (sweep_position_q == last_position_q);
+  assign sweep_read = sweep_go && (sweep_beat_q == '0);
+
+  always_comb begin
+    sweep_tag.valid  = sweep_go;
+    sweep_tag.beat   = sweep_beat_q;
+    sweep_tag.load   = sweep_beat_q == '0;
+    sweep_tag.corr   = sweep_position_q != '0;
+    sweep_tag.start  = (sweep_position_q == position_t'(1)) && (sweep_beat_q == '0);
+    sweep_tag.finish = last_position && last_beat;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= TintIdle;
+      out_of_reset_q   <= 1'b0;
+      ready_prbs_q     <= '0;
+      sweep_prb_q      <= '0;
+      sweep_position_q <= '0;
+      sweep_beat_q     <= '0;
+      tag_q            <= '0;
+    end else if (flush_i) begin
+      state_q          <= TintIdle;
+      out_of_reset_q   <= 1'b1;
+      ready_prbs_q     <= '0;
+      sweep_prb_q      <= '0;
+      sweep_position_q <= '0;
+      sweep_beat_q     <= '0;
+      tag_q            <= '0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+      tag_q          <= {tag_q[SweepStages-2:0], sweep_tag};
+
+      case (state_q)
+        TintCollect: begin
+          if (est_done) begin
+            state_q <= TintDrain;
+          end
+        end
+        TintDrain: begin
+          if (write_done) begin
+            state_q <= TintServe;
+          end
+        end
+        default: begin
+          if (job_start) begin
+            state_q <= est_done ? TintDrain : TintCollect;
+          end
+        end
+      endcase
+
+      if (job_start) begin
+        ready_prbs_q     <= last_position_in ? prb_t'(1) : '0;
+        sweep_prb_q      <= '0;
+        sweep_position_q <= '0;
+        sweep_beat_q     <= '0;
+      end else begin
+        if (chan_accept && last_position_in) begin
+          ready_prbs_q <= ready_prbs_q + 1'b1;
+        end
+        if (sweep_go) begin
+          sweep_beat_q <= last_beat ? '0 : sweep_beat_q + 1'b1;
+          if (last_beat) begin
+            sweep_position_q <= last_position ? '0 : sweep_position_q + 1'b1;
+            if (last_position) begin
+              sweep_prb_q <= sweep_prb_q + 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // service requests
+  logic serve_read;
+  logic serve_busy_q;
+  logic rsp_valid_q;
+  logic first_q;
+
+  // a channel transfer in service starts the next job and wins the RAM
+  assign chan_req_ready_o = out_of_reset_q && (state_q == TintServe) && !chan_valid_i
+      && !serve_busy_q && !rsp_valid_q;
+  assign serve_read = chan_req_valid_i && chan_req_ready_o;
+
+  // channel RAM
+  logic chan_ram_req;
+  logic chan_ram_we;
+  logic [ChanAddrWidth-1:0] chan_ram_addr;
+  chan_word_t chan_ram_wdata;
+  chan_word_t chan_ram_rdata;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      for (int unsigned a = 0; a < NumAntennas; a++) begin
+        chan_ram_wdata[l][a] = chan_i.h[l][a];
+      end
+    end
+  end
+
+  always_comb begin
+    chan_ram_req  = chan_accept || sweep_read || serve_read;
+    chan_ram_we   = chan_accept;
+    chan_ram_addr = ChanAddrWidth'({chan_i.prb, chan_i.position});
+    if (sweep_read) begin
+      chan_ram_addr = ChanAddrWidth'({sweep_prb_q, sweep_position_q});
+    end else if (serve_read) begin
+      chan_ram_addr = ChanAddrWidth'({chan_req_i.prb, chan_req_i.segment});
+    end
+  end
+
+  ckd_ram_sp #(
+      .Words(ChanWords),
+      .Width(ChanBits)
+  ) u_chan_ram (
+      .clk_i  (clk_i),
+      .req_i  (chan_ram_req),
+      .we_i   (chan_ram_we),
+      .addr_i (chan_ram_addr),
+      .wdata_i(chan_ram_wdata),
+      .rdata_o(chan_ram_rdata)
+  );
+
+  // words of the current and previous position
+  chan_word_t word_q;
+  chan_word_t previous_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tag_q[0].valid && tag_q[0].load) begin
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        for (int unsigned a = 0; a < NumAntennas; a++) begin
+          if (lane_en_q[l][a]) begin
+            word_q[l][a]     <= chan_ram_rdata[l][a];
+            previous_q[l][a] <= word_q[l][a];
+          end
+        end
+      end
+    end
+  end
+
+  // products of one beat
+  logic [NumLayers-1:0][AntennasPerBeat-1:0] beat_lane_en;
+  logic [NumLayers-1:0][AntennasPerBeat-1:0][2*TermWidth-1:0] corr_term;
+  logic [NumLayers-1:0][AntennasPerBeat-1:0][SquareWidth-1:0] square_re_q;
+  logic [NumLayers-1:0][AntennasPerBeat-1:0][SquareWidth-1:0] square_im_q;
+  logic [NumLayers-1:0][AntennasPerBeat-1:0][PowerWidth-1:0] power_q;
+
+  for (genvar l = 0; l < NumLayers; l++) begin : g_layer
+    for (genvar j = 0; j < AntennasPerBeat; j++) begin : g_antenna
+      logic lane_en;
+      logic sum_lane_en;
+      logic corr_en;
+      logic power_en;
+      cplx16_t current;
+      cplx16_t previous;
+
+      assign lane_en = lane_en_q[l][tag_q[1].beat*AntennasPerBeat+j];
+      assign sum_lane_en = lane_en_q[l][tag_q[2].beat*AntennasPerBeat+j];
+      assign corr_en = tag_q[1].valid && tag_q[1].corr && lane_en;
+      assign power_en = tag_q[1].valid && lane_en;
+      assign current = word_q[l][tag_q[1].beat*AntennasPerBeat+j];
+      assign previous = previous_q[l][tag_q[1].beat*AntennasPerBeat+j];
+      assign beat_lane_en[l][j] = lane_en_q[l][tag_q[3].beat*AntennasPerBeat+j];
+
+      // correlation with the previous position, conjugate product
+      logic signed [2*16-1:0] product_rr_q;
+      logic signed [2*16-1:0] product_ii_q;
+      logic signed [2*16-1:0] product_ir_q;
+      logic signed [2*16-1:0] product_ri_q;
+      logic signed [TermWidth-1:0] term_re_q;
+      logic signed [TermWidth-1:0] term_im_q;
+
+      always_ff @(posedge clk_i) begin
+        if (corr_en) begin
+          product_rr_q <= current.i * previous.i;
+          product_ii_q <= current.q * previous.q;
+          product_ir_q <= current.q * previous.i;
+          product_ri_q <= current.i * previous.q;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (tag_q[2].valid && tag_q[2].corr && sum_lane_en) begin
+          term_re_q <= TermWidth'(product_rr_q) + TermWidth'(product_ii_q);
+          term_im_q <= TermWidth'(product_ir_q) - TermWidth'(product_ri_q);
+        end
+      end
+
+      assign corr_term[l][j] = {term_im_q, term_re_q};
+
+      // power
+      always_ff @(posedge clk_i) begin
+        if (power_en) begin
+          square_re_q[l][j] <= SquareWidth'(current.i * current.i);
+          square_im_q[l][j] <= SquareWidth'(current.q * current.q);
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (tag_q[2].valid && sum_lane_en) begin
+          power_q[l][j] <= PowerWidth'(square_re_q[l][j]) + PowerWidth'(square_im_q[l][j]);
+        end
+      end
+    end
+  end
+
+  // accumulators, disabled lanes forced to zero
+  logic [NumLayers-1:0][AntennasPerBeat-1:0][2*TermWidth-1:0] corr_masked;
+  logic [NumLayers-1:0][AntennasPerBeat-1:0][PowerWidth-1:0] power_masked;
+  corr_t [NumLayers-1:0] corr_acc_q;
+  corr_t [NumLayers-1:0] corr_next;
+  logic [NumLayers-1:0][RsrpWidth-1:0] rsrp_q;
+  logic finish_valid_q;
+  corr_t [NumLayers-1:0] finish_corr_q;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      corr_next[l] = tag_q[3].start ? '0 : corr_acc_q[l];
+      for (int unsigned j = 0; j < AntennasPerBeat; j++) begin
+        corr_masked[l][j] = beat_lane_en[l][j] ? corr_term[l][j] : '0;
+        power_masked[l][j] = beat_lane_en[l][j] ? power_q[l][j] : '0;
+        corr_next[l].re = corr_next[l].re + CorrWidth'($signed(corr_masked[l][j][TermWidth-1:0]));
+        corr_next[l].im = corr_next[l].im +
+            CorrWidth'($signed(corr_masked[l][j][2*TermWidth-1:TermWidth]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finish_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      finish_valid_q <= 1'b0;
+    end else begin
+      finish_valid_q <= tag_q[3].valid && tag_q[3].finish;
+    end
+  end
+
+  logic [NumLayers-1:0][RsrpWidth-1:0] rsrp_next;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      rsrp_next[l] = rsrp_q[l];
+      for (int unsigned j = 0; j < AntennasPerBeat; j++) begin
+        rsrp_next[l] = rsrp_next[l] + RsrpWidth'(power_masked[l][j]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_start) begin
+      rsrp_q <= '0;
+    end else if (tag_q[3].valid) begin
+      rsrp_q <= rsrp_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_q[3].valid && tag_q[3].corr) begin
+      corr_acc_q <= corr_next;
+    end
+    if (tag_q[3].valid && tag_q[3].finish) begin
+      finish_corr_q <= tag_q[3].corr ? corr_next : '0;
+    end
+  end
+
+  // cfo per PRB and layer
+  logic cfo_valid;
+  cfo_word_t cfo;
+  logic [CfoAddrWidth-1:0] cfo_prb_q;
+  logic [NumLayers-1:0][CfoSumWidth-1:0] cfo_sum_q;
+
+  ckd_tint_cfo #(
+      .NumLayers(NumLayers),
+      .CorrWidth(CorrWidth)
+  ) u_cfo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .valid_i   (finish_valid_q),
+      .corr_i    (finish_corr_q),
+      .layer_en_i(layer_en_q),
+      .scale_i   (cfo_scale_q),
+      .valid_o   (cfo_valid),
+      .cfo_o     (cfo)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfo_prb_q <= '0;
+    end else if (flush_i || job_start) begin
+      cfo_prb_q <= '0;
+    end else if (cfo_valid) begin
+      cfo_prb_q <= cfo_prb_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_start) begin
+      cfo_sum_q <= '0;
+    end else if (cfo_valid) begin
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        cfo_sum_q[l] <= cfo_sum_q[l] + CfoSumWidth'(cfo[l]);
+      end
+    end
+  end
+
+  assign write_done = cfo_valid && (cfo_prb_q == last_prb_q);
+
+  // cfo RAM
+  logic cfo_ram_req;
+  logic [CfoAddrWidth-1:0] cfo_ram_addr;
+  cfo_word_t cfo_ram_rdata;
+
+  assign cfo_ram_req  = cfo_valid || serve_read;
+  assign cfo_ram_addr = cfo_valid ? cfo_prb_q : CfoAddrWidth'(chan_req_i.prb);
+
+  ckd_ram_sp #(
+      .Words(Prbs),
+      .Width(CfoBits)
+  ) u_cfo_ram (
+      .clk_i  (clk_i),
+      .req_i  (cfo_ram_req),
+      .we_i   (cfo_valid),
+      .addr_i (cfo_ram_addr),
+      .wdata_i(cfo),
+      .rdata_o(cfo_ram_rdata)
+  );
+
+  // response
+  chan_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serve_busy_q <= 1'b0;
+      rsp_valid_q  <= 1'b0;
+    end else if (flush_i) begin
+      serve_busy_q <= 1'b0;
+      rsp_valid_q  <= 1'b0;
+    end else begin
+      serve_busy_q <= serve_read;
+      if (serve_busy_q) begin
+        rsp_valid_q <= 1'b1;
+      end else if (chan_rsp_ready_i) begin
+        rsp_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (serve_read) begin
+      first_q <= chan_req_i.first;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (serve_busy_q) begin
+      rsp_q <= '0;
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        for (int unsigned a = 0; a < NumAntennas; a++) begin
+          rsp_q.h[l][a] <= lane_en_q[l][a] ? chan_ram_rdata[l][a] : '0;
+        end
+        rsp_q.cfo[l] <= layer_en_q[l] ? cfo_ram_rdata[l] : '0;
+        rsp_q.slope.slope[l] <= layer_en_q[l] ? slope_q.slope[l] : '0;
+        rsp_q.sums.rsrp[l] <= rsrp_q[l];
+        rsp_q.sums.cfo[l] <= cfo_sum_q[l];
+      end
+      rsp_q.first <= first_q;
+    end
+  end
+
+  assign chan_rsp_valid_o = rsp_valid_q;
+  assign chan_rsp_o = rsp_q;
+
+  assign idle_o = ((state_q == TintIdle) || (state_q == TintServe)) && !serve_busy_q
+      && !rsp_valid_q;
+
+`ifndef SYNTHESIS
+  response_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    chan_rsp_valid_o && !chan_rsp_ready_i |=> chan_rsp_valid_o && $stable(
+      chan_rsp_o
+  ))
+  else $error("ckd_tint: response changed while stalled");
+
+  chan_in_allocation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chan_accept |-> (chan_i.prb < job_i.prb_count) && (3'(chan_i.position) < job_i.num_positions))
+  else $error("ckd_tint: channel transfer outside the allocation");
+
+  request_in_allocation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    serve_read |-> (chan_req_i.prb < job_i.prb_count)
+      && (3'(chan_req_i.segment) < job_i.num_positions))
+  else $error("ckd_tint: request outside the allocation");
+
+  last_position_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chan_accept && last_position_in |-> chan_i.prb == (job_start ? '0 : ready_prbs_q))
+  else $error("ckd_tint: last position out of PRB order");
+
+  positions_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chan_accept && !job_start |-> chan_i.position >= position_q)
+  else $error("ckd_tint: positions out of order");
+
+  one_ram_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {chan_accept, sweep_read, serve_read}
+  ))
+  else $error("ckd_tint: channel RAM accessed twice in one cycle");
+
+  cfo_write_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfo_valid |-> !serve_read)
+  else $error("ckd_tint: CFO RAM written during service");
+
+  for (genvar l = 0; l < NumLayers; l++) begin : g_lane_check
+    for (genvar j = 0; j < AntennasPerBeat; j++) begin : g_antenna
+      disabled_lane_zero :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tag_q[3].valid && !beat_lane_en[l][j]
+          |-> corr_masked[l][j] == '0 && power_masked[l][j] == '0)
+      else $error("ckd_tint: disabled lane %0d/%0d contributes a value", l, j);
+    end
+    for (genvar a = 0; a < NumAntennas; a++) begin : g_response
+      disabled_response_zero :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chan_rsp_valid_o && !lane_en_q[l][a] |-> chan_rsp_o.h[l][a] == '0)
+      else $error("ckd_tint: disabled lane %0d/%0d in a response", l, a);
+    end
+  end
+
+  valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {chan_valid_i, chan_req_valid_i, chan_rsp_ready_i}
+  ))
+  else $error("ckd_tint: handshake input is unknown");
+
+  beats_divide_antennas :
+  assert property (@(posedge clk_i) Beats * AntennasPerBeat == NumAntennas)
+  else $error("ckd_tint: antennas are not a multiple of the beat width");
+`endif
 
 endmodule

@@ -19,7 +19,10 @@ ckd_dmrs.sv
 ckd_ls_despread.sv
 ckd_ls.sv
 ckd_fint.sv
+ckd_tint_cfo.sv
 ckd_tint.sv
+ckd_cov_resid.sv
+ckd_cov_norm.sv
 ckd_cov.sv
 ckd_wgt.sv
 ckd_eq.sv
