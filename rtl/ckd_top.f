@@ -18,6 +18,8 @@ ckd_dmrs_jump.sv
 ckd_dmrs.sv
 ckd_ls_despread.sv
 ckd_ls.sv
+ckd_fint_slope.sv
+ckd_fint_resid.sv
 ckd_fint.sv
 ckd_tint_cfo.sv
 ckd_tint.sv
