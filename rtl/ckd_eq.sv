@@ -1,5 +1,6 @@
-// not built: this unit accepts every input and produces nothing, so a job that
-// needs it never completes
+// the job, the grid tags and the weights carry fields for other units
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNUSEDSIGNAL */
 module ckd_eq
   import ckd_pkg::*;
 #(
@@ -24,14 +25,576 @@ module ckd_eq
     output logic [1:0] bank_busy_o,
     output logic idle_o
 );
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
 
-  assign grid_ready_o = 1'b1;
-  assign weights_ready_o = 1'b1;
-  assign llr_valid_o = 1'b0;
-  assign llr_o = '0;
-  assign tdec_valid_o = 1'b0;
-  assign tdec_o = '0;
-  assign bank_busy_o = '0;
-  assign idle_o = 1'b1;
+  localparam int unsigned Banks = 2;
+  localparam int unsigned Slots = 2;
+  localparam int unsigned PrbAddrWidth = $clog2(CarrierPrbs);
+  localparam int unsigned OffsetWidth = 4;
+  localparam int unsigned ExpWidth = 6;
+  localparam int unsigned SinrWidth = 24;
+  localparam int unsigned InvWidth = 16;
+  localparam int unsigned TermWidth = 33;
+  localparam int unsigned DistanceWidth = 7;
+  localparam int unsigned Depth = 13;
+
+  // weight ram word of one layer
+  typedef struct packed {
+    phase16_t cfo;
+    logic [SinrWidth-1:0] sinr;
+    logic [ExpWidth-1:0] inv_beta_exp;
+    logic [InvWidth-1:0] inv_beta;
+    logic [ExpWidth-1:0] w_exp;
+    cplx16_t [MaxAntennas-1:0] w;
+  } word_t;
+
+  typedef struct packed {
+    phase16_t cfo;
+    logic [SinrWidth-1:0] sinr;
+    logic [ExpWidth-1:0] inv_beta_exp;
+    logic [InvWidth-1:0] inv_beta;
+    logic [ExpWidth-1:0] w_exp;
+  } meta_t;
+
+  // segment header; the mean bias terms serve DFT-s-OFDM
+  typedef struct packed {
+    slope_t slope;
+    logic [4:0] position_time2;
+    report_sums_t sums;
+    logic [SinrWidth-1:0] mean_sinr;
+    logic [ExpWidth-1:0] mean_inv_beta_exp;
+    logic [InvWidth-1:0] mean_inv_beta;
+  } header_t;
+
+  // per RE tags that travel with the pipeline
+  typedef struct packed {
+    logic keep;
+    logic data;
+    logic first;
+    logic last;
+    logic last_of_job;
+    logic release_bank;
+    logic load;
+    symbol_t symbol;
+    logic bank;
+    logic slot;
+  } tag_t;
+
+  typedef struct packed {
+    eq_t  payload;
+    logic release_bank;
+    logic bank;
+  } out_t;
+
+  logic advance;
+  logic accept;
+  logic skid_ready;
+  logic valid_in;
+  tag_t tag_in;
+  logic [Depth:0] valid_q;
+  tag_t [Depth:0] tag_q;
+
+  // bank state
+  logic [Banks-1:0] busy_q;
+  logic [Banks-1:0] complete_q;
+  header_t [Banks-1:0] header_q;
+  logic weights_ready_q;
+  logic weights_fire;
+  logic release_fire;
+  logic release_bank_id;
+
+  assign weights_ready_o = weights_ready_q;
+  assign weights_fire = weights_valid_i && weights_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weights_ready_q <= 1'b0;
+      busy_q <= '0;
+      complete_q <= '0;
+    end else if (flush_i) begin
+      weights_ready_q <= 1'b1;
+      busy_q <= '0;
+      complete_q <= '0;
+    end else begin
+      weights_ready_q <= 1'b1;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (release_fire && (release_bank_id == logic'(bank))) begin
+          busy_q[bank] <= 1'b0;
+          complete_q[bank] <= 1'b0;
+        end
+        if (weights_fire && (weights_i.bank == logic'(bank))) begin
+          busy_q[bank] <= 1'b1;
+          if (weights_i.header) begin
+            complete_q[bank] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (weights_fire && weights_i.header) begin
+      header_q[weights_i.bank] <= '{
+          slope: weights_i.slope,
+          position_time2: weights_i.position_time2,
+          sums: weights_i.sums,
+          mean_sinr: weights_i.sinr[0],
+          mean_inv_beta_exp: weights_i.inv_beta_exp[0],
+          mean_inv_beta: weights_i.inv_beta[0]
+      };
+    end
+  end
+
+  assign bank_busy_o = busy_q;
+
+  // segment ordinal of the input position
+  logic [MaxPositions-1:0] segment_mask;
+  logic input_bank;
+  logic later_symbol;
+
+  always_comb begin
+    segment_mask = '0;
+    for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
+      if (job_i.symbol_map[symbol].data) begin
+        segment_mask[job_i.symbol_map[symbol].position] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    input_bank = 1'b0;
+    for (int unsigned position = 0; position < MaxPositions; position++) begin
+      if (position_t'(position) < grid_i.position) begin
+        input_bank ^= segment_mask[position];
+      end
+    end
+  end
+
+  always_comb begin
+    later_symbol = 1'b0;
+    for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
+      if ((symbol_t'(symbol) > grid_i.symbol) && job_i.symbol_map[symbol].data &&
+          (job_i.symbol_map[symbol].position == grid_i.position)) begin
+        later_symbol = 1'b1;
+      end
+    end
+  end
+
+  // subcarrier and prb counters
+  logic [OffsetWidth-1:0] offset_q;
+  prb_t prb_q;
+  logic slot_q;
+  logic [OffsetWidth-1:0] offset_now;
+  prb_t prb_now;
+  logic [1:0] cdm_group;
+  logic residual;
+
+  assign offset_now = grid_i.first ? '0 : offset_q;
+  assign prb_now = grid_i.first ? '0 : prb_q;
+
+  // cdm group of the subcarrier, type 1 by parity and type 2 by pairs
+  always_comb begin
+    if (job_i.dmrs_type2) begin
+      case (offset_now)
+        4'd0, 4'd1, 4'd6, 4'd7: cdm_group = 2'd0;
+        4'd2, 4'd3, 4'd8, 4'd9: cdm_group = 2'd1;
+        default: cdm_group = 2'd2;
+      endcase
+    end else begin
+      cdm_group = {1'b0, offset_now[0]};
+    end
+  end
+  assign residual = job_i.symbol_map[grid_i.symbol].dmrs && (cdm_group < job_i.cdm_no_data);
+
+  assign advance = skid_ready;
+  assign grid_ready_o = advance && complete_q[input_bank];
+  assign accept = grid_valid_i && grid_ready_o;
+
+  always_comb begin
+    tag_in = '0;
+    tag_in.data = !residual;
+    tag_in.keep = !residual || grid_i.last || grid_i.last_of_job;
+    tag_in.first = grid_i.first;
+    tag_in.last = grid_i.last;
+    tag_in.last_of_job = grid_i.last_of_job;
+    tag_in.release_bank = grid_i.last && !later_symbol;
+    tag_in.load = (offset_now == '0);
+    tag_in.symbol = grid_i.symbol;
+    tag_in.bank = input_bank;
+    tag_in.slot = (offset_now == '0) ? !slot_q : slot_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+      prb_q <= '0;
+      slot_q <= 1'b0;
+    end else if (flush_i) begin
+      offset_q <= '0;
+      prb_q <= '0;
+      slot_q <= 1'b0;
+    end else if (accept) begin
+      offset_q <= (offset_now == OffsetWidth'(SubcarriersPerPrb - 1)) ? '0 : offset_now + 1'b1;
+      prb_q <= prb_now + prb_t'(offset_now == OffsetWidth'(SubcarriersPerPrb - 1));
+      slot_q <= tag_in.slot;
+    end
+  end
+
+  // tag pipeline
+  assign valid_in = accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+    end else if (advance) begin
+      valid_q <= {valid_q[Depth-1:0], valid_in};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      tag_q[0] <= tag_in;
+      for (int unsigned stage = 1; stage <= Depth; stage++) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // stage enable of kept REs, per layer
+  logic [Depth:0] live;
+  logic [Depth:0][MaxLayers-1:0] step;
+
+  always_comb begin
+    for (int unsigned stage = 0; stage <= Depth; stage++) begin
+      live[stage] = valid_q[stage] && tag_q[stage].keep;
+      for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+        step[stage][layer] = advance && live[stage] && job_i.layer_enable[layer];
+      end
+    end
+  end
+
+  // weight ram, one per bank and layer
+  word_t write_word[MaxLayers];
+  word_t read_word[Banks][MaxLayers];
+  logic read_now;
+
+  assign read_now = accept && tag_in.load;
+
+  always_comb begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      write_word[layer] = '{
+          cfo: weights_i.cfo[layer],
+          sinr: weights_i.sinr[layer],
+          inv_beta_exp: weights_i.inv_beta_exp[layer],
+          inv_beta: weights_i.inv_beta[layer],
+          w_exp: weights_i.w_exp[layer],
+          w: weights_i.w[layer]
+      };
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    localparam logic BankId = logic'(bank);
+
+    for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer
+      logic write;
+      logic read;
+
+      assign write = weights_fire && !weights_i.header && (weights_i.bank == BankId) &&
+          job_i.layer_enable[layer];
+      assign read = read_now && (input_bank == BankId) && job_i.layer_enable[layer];
+
+      ckd_ram_sp #(
+          .Words(CarrierPrbs),
+          .Width($bits(word_t))
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (write || read),
+          .we_i   (write),
+          .addr_i (write ? PrbAddrWidth'(weights_i.prb) : PrbAddrWidth'(prb_now)),
+          .wdata_i(write_word[layer]),
+          .rdata_o(read_word[bank][layer])
+      );
+    end
+  end
+
+  // grid and weight registers
+  cplx16_t [MaxAntennas-1:0] y0_q;
+  cplx16_t [MaxAntennas-1:0] y1_q;
+  cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] w1_q;
+  // per-prb values sit in two slots that alternate by prb. The REs of one prb
+  // fill at most 12 of the 13 stages, so a slot is free again when the prb
+  // after next loads it.
+  meta_t [Slots-1:0][MaxLayers-1:0] meta_q;
+  logic [MaxLayers-1:0] load_step;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+      if (accept && job_i.antenna_enable[antenna]) begin
+        y0_q[antenna] <= grid_i.re[antenna];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && live[0]) begin
+      for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+        if (job_i.antenna_enable[antenna]) begin
+          y1_q[antenna] <= y0_q[antenna];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      load_step[layer] = advance && valid_q[0] && tag_q[0].load && job_i.layer_enable[layer];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      if (load_step[layer]) begin
+        w1_q[layer] <= read_word[tag_q[0].bank][layer].w;
+        meta_q[tag_q[0].slot][layer] <= '{
+            cfo: read_word[tag_q[0].bank][layer].cfo,
+            sinr: read_word[tag_q[0].bank][layer].sinr,
+            inv_beta_exp: read_word[tag_q[0].bank][layer].inv_beta_exp,
+            inv_beta: read_word[tag_q[0].bank][layer].inv_beta,
+            w_exp: read_word[tag_q[0].bank][layer].w_exp
+        };
+      end
+    end
+  end
+
+  // weight apply
+  logic [MaxLayers-1:0][MaxAntennas-1:0][2*TermWidth-1:0] term;
+  logic signed [MaxLayers-1:0][MaxAntennas-1:0][TermWidth-1:0] term_re;
+  logic signed [MaxLayers-1:0][MaxAntennas-1:0][TermWidth-1:0] term_im;
+
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_apply
+    for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna
+      logic lane_step;
+
+      assign lane_step = advance && (live[1] || live[2]) && job_i.layer_enable[layer] &&
+          job_i.antenna_enable[antenna];
+
+      ckd_cmul #(
+          .AWidth  (16),
+          .BWidth  (16),
+          .OutWidth(TermWidth),
+          .Shift   (0)
+      ) u_cmul (
+          .clk_i (clk_i),
+          .en_i  (lane_step),
+          .conj_i(1'b0),
+          .a_i   (w1_q[layer][antenna]),
+          .b_i   (y1_q[antenna]),
+          .p_o   (term[layer][antenna])
+      );
+
+      // disabled antennas contribute zero
+      assign term_re[layer][antenna] = job_i.antenna_enable[antenna] ?
+          term[layer][antenna][TermWidth-1:0] : '0;
+      assign term_im[layer][antenna] = job_i.antenna_enable[antenna] ?
+          term[layer][antenna][2*TermWidth-1:TermWidth] : '0;
+    end
+  end
+
+  // per-layer datapath; DFT-s-OFDM takes the segment mean of the bias terms
+  cplx16_t [MaxLayers-1:0] x;
+  logic [MaxLayers-1:0][InvWidth-1:0] inv_beta;
+  logic [MaxLayers-1:0][ExpWidth-1:0] inv_beta_exp;
+  logic [MaxLayers-1:0][SinrWidth-1:0] sinr;
+
+  always_comb begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      inv_beta[layer] = meta_q[tag_q[7].slot][layer].inv_beta;
+      inv_beta_exp[layer] = meta_q[tag_q[9].slot][layer].inv_beta_exp;
+      sinr[layer] = meta_q[tag_q[Depth].slot][layer].sinr;
+    end
+    if (job_i.dfts) begin
+      inv_beta[0] = header_q[tag_q[7].bank].mean_inv_beta;
+      inv_beta_exp[0] = header_q[tag_q[9].bank].mean_inv_beta_exp;
+      sinr[0] = header_q[tag_q[Depth].bank].mean_sinr;
+    end
+  end
+  logic signed [DistanceWidth-1:0] distance;
+
+  assign distance = $signed(
+      {2'b00, tag_q[7].symbol, 1'b0}
+  ) - $signed(
+      {2'b00, header_q[tag_q[7].bank].position_time2}
+  );
+
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer_path
+    logic [Depth:0] layer_step;
+    logic phase_step;
+    logic table_step;
+    logic rotate_step;
+
+    always_comb begin
+      for (int unsigned stage = 0; stage <= Depth; stage++) begin
+        layer_step[stage] = step[stage][layer];
+      end
+    end
+
+    // every RE, dropped or not, advances the ramp accumulator
+    assign phase_step  = advance && valid_q[6] && job_i.layer_enable[layer];
+    assign table_step  = advance && (live[9] || live[10]) && job_i.layer_enable[layer];
+    assign rotate_step = advance && (live[11] || live[12]) && job_i.layer_enable[layer];
+
+    ckd_eq_layer #(
+        .TermWidth(TermWidth),
+        .Depth    (Depth)
+    ) u_layer (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .flush_i       (flush_i),
+        .step_i        (layer_step),
+        .phase_step_i  (phase_step),
+        .table_step_i  (table_step),
+        .rotate_step_i (rotate_step),
+        .first_i       (tag_q[6].first),
+        .term_re_i     (term_re[layer]),
+        .term_im_i     (term_im[layer]),
+        .w_exp_i       (meta_q[tag_q[5].slot][layer].w_exp),
+        .inv_beta_i    (inv_beta[layer]),
+        .inv_beta_exp_i(inv_beta_exp[layer]),
+        .cfo_i         (meta_q[tag_q[7].slot][layer].cfo),
+        .distance_i    (distance),
+        .slope_i       (header_q[tag_q[6].bank].slope.slope[layer]),
+        .x_o           (x[layer])
+    );
+  end
+
+  // output, to the demapper or for DFT-s-OFDM to the transform decoder
+  logic skid_valid;
+  logic out_ready;
+  out_t skid_in;
+  out_t skid_out;
+
+  assign out_ready = job_i.dfts ? tdec_ready_i : llr_ready_i;
+
+  always_comb begin
+    skid_in = '0;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      if (job_i.layer_enable[layer] && tag_q[Depth].data) begin
+        skid_in.payload.x[layer] = x[layer];
+        skid_in.payload.sinr[layer] = sinr[layer];
+      end
+    end
+    skid_in.payload.symbol = tag_q[Depth].symbol;
+    skid_in.payload.data = tag_q[Depth].data;
+    skid_in.payload.last_of_symbol = tag_q[Depth].last;
+    skid_in.payload.last_of_job = tag_q[Depth].last_of_job;
+    if (tag_q[Depth].last_of_job) begin
+      skid_in.payload.sums  = header_q[tag_q[Depth].bank].sums;
+      skid_in.payload.slope = header_q[tag_q[Depth].bank].slope;
+    end
+    skid_in.release_bank = tag_q[Depth].release_bank;
+    skid_in.bank = tag_q[Depth].bank;
+  end
+
+  ckd_skid #(
+      .T(out_t)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (live[Depth]),
+      .in_ready_o (skid_ready),
+      .in_i       (skid_in),
+      .out_valid_o(skid_valid),
+      .out_ready_i(out_ready),
+      .out_o      (skid_out)
+  );
+
+  assign llr_valid_o = skid_valid && !job_i.dfts;
+  assign llr_o = skid_out.payload;
+  assign tdec_valid_o = skid_valid && job_i.dfts;
+  assign tdec_o = skid_out.payload;
+  assign release_fire = skid_valid && out_ready && skid_out.release_bank;
+  assign release_bank_id = skid_out.bank;
+
+  // idle
+  logic pipeline_empty;
+
+  always_comb begin
+    pipeline_empty = 1'b1;
+    pipeline_empty = (valid_q == '0);
+  end
+
+  assign idle_o = pipeline_empty && !skid_valid && (busy_q == '0);
+
+`ifndef SYNTHESIS
+  grid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    grid_valid_i && !grid_ready_o |=> grid_valid_i && $stable(
+      grid_i
+  ))
+  else $error("ckd_eq: grid transfer changed before it was taken");
+
+  weights_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    weights_valid_i && !weights_ready_o |=> weights_valid_i && $stable(
+      weights_i
+  ))
+  else $error("ckd_eq: weights transfer changed before it was taken");
+
+  weights_into_complete_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    weights_fire |-> !complete_q[weights_i.bank])
+  else $error("ckd_eq: weights written into a bank that is still in use");
+
+  grid_needs_complete_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    accept |-> complete_q[input_bank])
+  else $error("ckd_eq: RE taken before its bank was complete");
+
+  subcarrier_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    accept |-> (32'(grid_i.sc) ==
+      (32'(job_i.prb_start) + 32'(prb_now)) * SubcarriersPerPrb + 32'(offset_now)))
+  else $error("ckd_eq: subcarrier out of order");
+
+  prb_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    accept |-> (prb_now < job_i.prb_count))
+  else $error("ckd_eq: PRB beyond the allocation");
+
+  llr_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    llr_valid_o && !llr_ready_i |=> llr_valid_o && $stable(
+      llr_o
+  ))
+  else $error("ckd_eq: output changed while stalled");
+
+  tdec_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    tdec_valid_o && !tdec_ready_i |=> tdec_valid_o && $stable(
+      tdec_o
+  ))
+  else $error("ckd_eq: transform decoder output changed while stalled");
+
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_lane_checks
+    for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna_checks
+      disabled_antenna_zero :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !job_i.antenna_enable[antenna] |->
+          (term_re[layer][antenna] == '0) && (term_im[layer][antenna] == '0))
+      else $error("ckd_eq: disabled antenna reaches the antenna sum");
+    end
+
+    disabled_layer_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !job_i.layer_enable[layer] |-> (skid_in.payload.x[layer] == '0) &&
+        (skid_in.payload.sinr[layer] == '0))
+    else $error("ckd_eq: disabled layer reaches the output");
+  end
+`endif
 
 endmodule

@@ -1,10 +1,10 @@
-// not built: this unit accepts every input and produces nothing, so a job that
-// needs it never completes
 module ckd_llr
   import ckd_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault
 ) (
+    // the job and the equalized tags carry fields for other units
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -22,14 +22,204 @@ module ckd_llr
     input logic report_ready_i,
     output report_t report_o,
     output logic idle_o
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  assign eq_ready_o = 1'b1;
-  assign tdec_ready_o = 1'b1;
-  assign llr_valid_o = 1'b0;
-  assign llr_o = '0;
-  assign report_valid_o = 1'b0;
-  assign report_o = '0;
-  assign idle_o = 1'b1;
+  localparam int unsigned Stages = 9;
+  localparam int unsigned Depth = Stages + 1;
+
+  typedef struct packed {
+    logic data;
+    logic last_of_job;
+  } tag_t;
+
+  // input select
+  logic advance;
+  logic skid_ready;
+  logic in_valid;
+  logic in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  eq_t  in_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic accept;
+  logic report_start_ready;
+
+  assign in_valid = job_i.dfts ? tdec_valid_i : eq_valid_i;
+  assign in_data = job_i.dfts ? tdec_i : eq_i;
+  assign advance = skid_ready;
+  assign in_ready = advance && (report_start_ready || !in_data.last_of_job);
+  assign eq_ready_o = in_ready && !job_i.dfts;
+  assign tdec_ready_o = in_ready && job_i.dfts;
+  assign accept = in_valid && in_ready;
+
+  // sample parity within a symbol, for pi/2-BPSK
+  logic odd_q;
+  logic odd0_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      odd_q <= 1'b0;
+    end else if (flush_i) begin
+      odd_q <= 1'b0;
+    end else if (accept) begin
+      if (in_data.last_of_symbol) begin
+        odd_q <= 1'b0;
+      end else if (in_data.data) begin
+        odd_q <= !odd_q;
+      end
+    end
+  end
+
+  // tag pipeline
+  logic [Depth-1:0] valid_q;
+  tag_t [Depth-1:0] tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+    end else if (advance) begin
+      valid_q <= {valid_q[Depth-2:0], accept && (in_data.data || in_data.last_of_job)};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      tag_q[0] <= '{data: in_data.data, last_of_job: in_data.last_of_job};
+      for (int unsigned stage = 1; stage < Depth; stage++) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // input registers, held for unused layers
+  cplx16_t [MaxLayers-1:0] x0_q;
+  logic [MaxLayers-1:0][23:0] sinr0_q;
+  logic [MaxLayers-1:0] load;
+
+  always_comb begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      load[layer] = advance && accept && in_data.data && job_i.layer_enable[layer];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      if (load[layer]) begin
+        x0_q[layer] <= in_data.x[layer];
+        sinr0_q[layer] <= in_data.sinr[layer];
+      end
+    end
+    if (advance && accept && in_data.data) begin
+      odd0_q <= odd_q;
+    end
+  end
+
+  // demappers
+  logic [MaxLayers-1:0][MaxQm-1:0][7:0] llr;
+
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer
+    logic [Stages-1:0] step;
+
+    always_comb begin
+      for (int unsigned stage = 0; stage < Stages; stage++) begin
+        step[stage] = advance && valid_q[stage] && tag_q[stage].data && job_i.layer_enable[layer];
+      end
+    end
+
+    ckd_llr_demap #(
+        .Stages(Stages)
+    ) u_demap (
+        .clk_i (clk_i),
+        .step_i(step),
+        .qm_i  (job_i.layer[layer].qm),
+        .x_i   (x0_q[layer]),
+        .sinr_i(sinr0_q[layer]),
+        .odd_i (odd0_q),
+        .llr_o (llr[layer])
+    );
+  end
+
+  // output
+  llr_t skid_in;
+  logic skid_valid;
+
+  always_comb begin
+    skid_in = '0;
+    skid_in.data = tag_q[Depth-1].data;
+    skid_in.last_of_job = tag_q[Depth-1].last_of_job;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      if (job_i.layer_enable[layer] && tag_q[Depth-1].data) begin
+        skid_in.llr[layer] = llr[layer];
+      end
+    end
+  end
+
+  ckd_skid #(
+      .T(llr_t)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (valid_q[Depth-1]),
+      .in_ready_o (skid_ready),
+      .in_i       (skid_in),
+      .out_valid_o(skid_valid),
+      .out_ready_i(llr_ready_i),
+      .out_o      (llr_o)
+  );
+
+  assign llr_valid_o = skid_valid;
+
+  // reports
+  logic report_idle;
+
+  ckd_llr_report #(
+      .Cfg(Cfg)
+  ) u_report (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .job_i         (job_i),
+      .start_valid_i (accept && in_data.last_of_job),
+      .start_ready_o (report_start_ready),
+      .sums_i        (in_data.sums),
+      .slope_i       (in_data.slope),
+      .report_valid_o(report_valid_o),
+      .report_ready_i(report_ready_i),
+      .report_o      (report_o),
+      .idle_o        (report_idle)
+  );
+
+  assign idle_o = (valid_q == '0) && !skid_valid && report_idle;
+
+`ifndef SYNTHESIS
+  input_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ))
+  else $error("ckd_llr: input transfer changed before it was taken");
+
+  llr_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    llr_valid_o && !llr_ready_i |=> llr_valid_o && $stable(
+      llr_o
+  ))
+  else $error("ckd_llr: output changed while stalled");
+
+  unselected_input_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    !(job_i.dfts ? eq_valid_i : tdec_valid_i))
+  else $error("ckd_llr: valid on the input the job does not select");
+
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_lane_checks
+    disabled_layer_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !job_i.layer_enable[layer] |-> (skid_in.llr[layer] == '0))
+    else $error("ckd_llr: disabled layer reaches the output");
+  end
+`endif
 
 endmodule

@@ -27,7 +27,10 @@ ckd_cov_resid.sv
 ckd_cov_norm.sv
 ckd_cov.sv
 ckd_wgt.sv
+ckd_eq_layer.sv
 ckd_eq.sv
 ckd_tdec.sv
+ckd_llr_demap.sv
+ckd_llr_report.sv
 ckd_llr.sv
 ckd_top.sv

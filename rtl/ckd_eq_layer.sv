@@ -1,0 +1,246 @@
+module ckd_eq_layer
+  import ckd_pkg::*;
+#(
+    parameter int unsigned TermWidth = 33,
+    parameter int unsigned Depth = 13
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    // stages without registers here leave their enables unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [Depth:0] step_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic phase_step_i,
+    input logic table_step_i,
+    input logic rotate_step_i,
+    input logic first_i,
+    input logic signed [MaxAntennas-1:0][TermWidth-1:0] term_re_i,
+    input logic signed [MaxAntennas-1:0][TermWidth-1:0] term_im_i,
+    input logic [5:0] w_exp_i,
+    input logic [15:0] inv_beta_i,
+    input logic [5:0] inv_beta_exp_i,
+    input phase16_t cfo_i,
+    input logic signed [6:0] distance_i,
+    input phase24_t slope_i,
+    output cplx16_t x_o
+);
+
+  localparam int unsigned ExpWidth = 6;
+  localparam int unsigned InvWidth = 16;
+  localparam int unsigned PairWidth = TermWidth + 1;
+  localparam int unsigned AccWidth = TermWidth + 2;
+  localparam int unsigned ScaleUp = 21;
+  localparam int unsigned WideWidth = AccWidth + ScaleUp;
+  localparam int unsigned ShiftedWidth = 26;
+  localparam int unsigned UWidth = 24;
+  localparam int unsigned HalfWidth = 12;
+  localparam int unsigned PartialWidth = HalfWidth + InvWidth;
+  localparam int unsigned ProductWidth = UWidth + InvWidth;
+  localparam int unsigned BiasedWidth = 18;
+  localparam int unsigned OutWidth = 16;
+  localparam int unsigned PhaseWidth = 24;
+  localparam logic [PhaseWidth-1:0] PhaseHalf = PhaseWidth'(128);
+  localparam logic signed [WideWidth-1:0] ShiftedMax =
+      WideWidth'((64'sd1 <<< (ShiftedWidth - 1)) - 1);
+  localparam logic signed [WideWidth-1:0] ShiftedMin = -WideWidth'(64'sd1 <<< (ShiftedWidth - 1));
+  localparam logic signed [ShiftedWidth:0] UMax =
+      (ShiftedWidth + 1)'((64'sd1 <<< (UWidth - 1)) - 1);
+  localparam logic signed [ShiftedWidth:0] UMin = -(ShiftedWidth + 1)'(64'sd1 <<< (UWidth - 1));
+  localparam logic signed [ProductWidth:0] BiasedMax =
+      (ProductWidth + 1)'((64'sd1 <<< (BiasedWidth - 1)) - 1);
+  localparam logic signed [ProductWidth:0] BiasedMin =
+      -(ProductWidth + 1)'(64'sd1 <<< (BiasedWidth - 1));
+  localparam logic signed [BiasedWidth:0] OutMax =
+      (BiasedWidth + 1)'((64'sd1 <<< (OutWidth - 1)) - 1);
+  localparam logic signed [BiasedWidth:0] OutMin = -(BiasedWidth + 1)'(64'sd1 <<< (OutWidth - 1));
+
+  // antenna sum
+  logic signed [PairWidth-1:0] pair_re_q[2];
+  logic signed [PairWidth-1:0] pair_im_q[2];
+  logic signed [ AccWidth-1:0] acc_re_q;
+  logic signed [ AccWidth-1:0] acc_im_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[3]) begin
+      for (int unsigned pair = 0; pair < 2; pair++) begin
+        pair_re_q[pair] <= PairWidth'($signed(
+            term_re_i[2*pair]
+        )) + PairWidth'($signed(
+            term_re_i[2*pair+1]
+        ));
+        pair_im_q[pair] <= PairWidth'($signed(
+            term_im_i[2*pair]
+        )) + PairWidth'($signed(
+            term_im_i[2*pair+1]
+        ));
+      end
+    end
+    if (step_i[4]) begin
+      acc_re_q <= AccWidth'(pair_re_q[0]) + AccWidth'(pair_re_q[1]);
+      acc_im_q <= AccWidth'(pair_im_q[0]) + AccWidth'(pair_im_q[1]);
+    end
+  end
+
+  // rnd(acc * 2^20, e) is a floor shift of twice the value, then add one and
+  // halve in the next stage; for e = 0 the added one is lost in the halving
+  function automatic logic signed [ShiftedWidth-1:0] scale_down(
+      input logic signed [AccWidth-1:0] value, input logic [ExpWidth-1:0] shift);
+    logic signed [WideWidth-1:0] wide;
+    wide = (WideWidth'(value) <<< ScaleUp) >>> shift;
+    if (wide > ShiftedMax) return ShiftedMax[ShiftedWidth-1:0];
+    if (wide < ShiftedMin) return ShiftedMin[ShiftedWidth-1:0];
+    return wide[ShiftedWidth-1:0];
+  endfunction
+
+  function automatic logic signed [UWidth-1:0] round_u(input logic signed [ShiftedWidth-1:0] value);
+    logic signed [ShiftedWidth:0] sum;
+    sum = ((ShiftedWidth + 1)'(value) + (ShiftedWidth + 1)'(1)) >>> 1;
+    if (sum > UMax) return UMax[UWidth-1:0];
+    if (sum < UMin) return UMin[UWidth-1:0];
+    return sum[UWidth-1:0];
+  endfunction
+
+  logic signed [ShiftedWidth-1:0] shifted_re_q;
+  logic signed [ShiftedWidth-1:0] shifted_im_q;
+  logic signed [UWidth-1:0] u_re_q;
+  logic signed [UWidth-1:0] u_im_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[5]) begin
+      shifted_re_q <= scale_down(acc_re_q, w_exp_i);
+      shifted_im_q <= scale_down(acc_im_q, w_exp_i);
+    end
+    if (step_i[6]) begin
+      u_re_q <= round_u(shifted_re_q);
+      u_im_q <= round_u(shifted_im_q);
+    end
+  end
+
+  // bias removal, u * ib as two partial products
+  logic [PartialWidth-1:0] low_re_q;
+  logic [PartialWidth-1:0] low_im_q;
+  logic signed [PartialWidth-1:0] high_re_q;
+  logic signed [PartialWidth-1:0] high_im_q;
+  logic signed [ProductWidth-1:0] biased_re_q;
+  logic signed [ProductWidth-1:0] biased_im_q;
+  logic signed [PartialWidth-1:0] inverse;
+
+  assign inverse = $signed(PartialWidth'(inv_beta_i));
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[7]) begin
+      low_re_q  <= PartialWidth'(u_re_q[HalfWidth-1:0]) * PartialWidth'(inv_beta_i);
+      low_im_q  <= PartialWidth'(u_im_q[HalfWidth-1:0]) * PartialWidth'(inv_beta_i);
+      high_re_q <= PartialWidth'($signed(u_re_q[UWidth-1:HalfWidth])) * inverse;
+      high_im_q <= PartialWidth'($signed(u_im_q[UWidth-1:HalfWidth])) * inverse;
+    end
+    if (step_i[8]) begin
+      biased_re_q <= (ProductWidth'(high_re_q) <<< HalfWidth) + ProductWidth'($signed(
+          {1'b0, low_re_q}
+      ));
+      biased_im_q <= (ProductWidth'(high_im_q) <<< HalfWidth) + ProductWidth'($signed(
+          {1'b0, low_im_q}
+      ));
+    end
+  end
+
+  // rnd(x, bb - 1) split the same way as the exponent shift
+  function automatic logic signed [BiasedWidth-1:0] scale_bias(
+      input logic signed [ProductWidth-1:0] value, input logic [ExpWidth-1:0] shift);
+    logic signed [ProductWidth:0] wide;
+    wide = ((ProductWidth + 1)'(value) <<< 1) >>> shift;
+    if (wide > BiasedMax) return BiasedMax[BiasedWidth-1:0];
+    if (wide < BiasedMin) return BiasedMin[BiasedWidth-1:0];
+    return wide[BiasedWidth-1:0];
+  endfunction
+
+  function automatic logic signed [OutWidth-1:0] round_o(
+      input logic signed [BiasedWidth-1:0] value);
+    logic signed [BiasedWidth:0] sum;
+    sum = ((BiasedWidth + 1)'(value) + (BiasedWidth + 1)'(1)) >>> 1;
+    if (sum > OutMax) return OutMax[OutWidth-1:0];
+    if (sum < OutMin) return OutMin[OutWidth-1:0];
+    return sum[OutWidth-1:0];
+  endfunction
+
+  logic signed [BiasedWidth-1:0] scaled_re_q;
+  logic signed [BiasedWidth-1:0] scaled_im_q;
+  cplx16_t o_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[9]) begin
+      scaled_re_q <= scale_bias(biased_re_q, inv_beta_exp_i - 1'b1);
+      scaled_im_q <= scale_bias(biased_im_q, inv_beta_exp_i - 1'b1);
+    end
+    if (step_i[10]) begin
+      o_q.i <= round_o(scaled_re_q);
+      o_q.q <= round_o(scaled_im_q);
+    end
+  end
+
+  // rotation phase: ramp restore and cfo over the distance to the position
+  logic [PhaseWidth-1:0] phi_acc_q;
+  logic [PhaseWidth-1:0] phi_q;
+  logic [15:0] ramp_q;
+  logic [15:0] drift_q;
+  logic [15:0] psi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phi_acc_q <= '0;
+    end else if (flush_i) begin
+      phi_acc_q <= '0;
+    end else if (phase_step_i) begin
+      phi_acc_q <= (first_i ? '0 : phi_acc_q) + slope_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase_step_i) begin
+      phi_q <= first_i ? '0 : phi_acc_q;
+    end
+    if (step_i[7]) begin
+      ramp_q  <= 16'((PhaseHalf - phi_q) >> 8);
+      drift_q <= 16'(cfo_i * distance_i);
+    end
+    if (step_i[8]) begin
+      psi_q <= ramp_q - drift_q;
+    end
+  end
+
+  // derotation
+  logic [15:0] cos_value;
+  logic [15:0] sin_value;
+
+  ckd_sincos u_sincos (
+      .clk_i  (clk_i),
+      .en_i   (table_step_i),
+      .phase_i(psi_q),
+      .cos_o  (cos_value),
+      .sin_o  (sin_value)
+  );
+
+  ckd_cmul #(
+      .AWidth  (16),
+      .BWidth  (16),
+      .OutWidth(OutWidth),
+      .Shift   (15)
+  ) u_cmul (
+      .clk_i (clk_i),
+      .en_i  (rotate_step_i),
+      .conj_i(1'b0),
+      .a_i   (o_q),
+      .b_i   ({sin_value, cos_value}),
+      .p_o   (x_o)
+  );
+
+`ifndef SYNTHESIS
+  inverse_exponent_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    step_i[9] |-> (inv_beta_exp_i != '0))
+  else $error("ckd_eq_layer: inverse bias exponent of zero");
+
+`endif
+
+endmodule

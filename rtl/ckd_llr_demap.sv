@@ -1,0 +1,350 @@
+module ckd_llr_demap
+  import ckd_pkg::*;
+#(
+    parameter int unsigned Stages = 9
+) (
+    input  logic                      clk_i,
+    input  logic    [Stages-1:0]      step_i,
+    input  logic    [       3:0]      qm_i,
+    input  cplx16_t                   x_i,
+    input  logic    [      23:0]      sinr_i,
+    input  logic                      odd_i,
+    output logic    [ MaxQm-1:0][7:0] llr_o
+);
+
+  localparam int unsigned Dims = 2;
+  localparam int unsigned MaxBits = MaxQm / 2;
+  localparam int unsigned XWidth = 17;
+  localparam int unsigned KqWidth = 17;
+  localparam int unsigned KnWidth = 16;
+  localparam int unsigned UProductWidth = XWidth + KqWidth;
+  localparam int unsigned UWidth = 16;
+  localparam int unsigned SinrWidth = 24;
+  localparam int unsigned HalfWidth = 12;
+  localparam int unsigned GainPartialWidth = HalfWidth + KnWidth;
+  localparam int unsigned GainSumWidth = SinrWidth + KnWidth;
+  localparam int unsigned GainWidth = 24;
+  localparam int unsigned PositionWidth = 5;
+  localparam int unsigned LevelWidth = 6;
+  localparam int unsigned ErrorWidth = 18;
+  localparam int unsigned MetricWidth = 24;
+  localparam int unsigned PartialWidth = HalfWidth + MetricWidth;
+  localparam int unsigned ProductWidth = GainWidth + MetricWidth;
+  localparam int LevelUnit = 1024;
+  localparam logic signed [UProductWidth-1:0] UMax = UProductWidth'(32767);
+  localparam logic signed [UProductWidth-1:0] UMin = -UProductWidth'(32768);
+  localparam logic signed [ProductWidth-1:0] LlrMax = ProductWidth'(127);
+  localparam logic signed [ProductWidth-1:0] LlrMin = -ProductWidth'(127);
+
+  typedef logic signed [LevelWidth-1:0] level_t;
+
+  // constellation constants by modulation
+  logic [KqWidth-1:0] kq;
+  logic [KnWidth-1:0] kn;
+  logic [2:0] bits;
+  logic bpsk;
+
+  always_comb begin
+    bpsk = (qm_i == 4'd1);
+    case (qm_i)
+      4'd4: begin
+        kq   = 17'd25905;
+        kn   = 16'd6554;
+        bits = 3'd2;
+      end
+      4'd6: begin
+        kq   = 17'd53090;
+        kn   = 16'd1560;
+        bits = 3'd3;
+      end
+      4'd8: begin
+        kq   = 17'd106811;
+        kn   = 16'd386;
+        bits = 3'd4;
+      end
+      default: begin
+        kq   = 17'd11585;
+        kn   = 16'd32768;
+        bits = 3'd1;
+      end
+    endcase
+  end
+
+  // stage 1: products; odd pi/2-BPSK samples turn by -90 degrees first
+  logic signed [Dims-1:0][XWidth-1:0] x_turned;
+  logic signed [Dims-1:0][UProductWidth-1:0] u_product_q;
+  logic [GainPartialWidth-1:0] gain_low_q;
+  logic [GainPartialWidth-1:0] gain_high_q;
+
+  always_comb begin
+    if (bpsk && odd_i) begin
+      x_turned[0] = XWidth'(x_i.q);
+      x_turned[1] = -XWidth'(x_i.i);
+    end else begin
+      x_turned[0] = XWidth'(x_i.i);
+      x_turned[1] = XWidth'(x_i.q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[0]) begin
+      for (int unsigned dim = 0; dim < Dims; dim++) begin
+        u_product_q[dim] <= UProductWidth'($signed(x_turned[dim])) *
+            UProductWidth'($signed({1'b0, kq}));
+      end
+      gain_low_q  <= GainPartialWidth'(sinr_i[HalfWidth-1:0]) * GainPartialWidth'(kn);
+      gain_high_q <= GainPartialWidth'(sinr_i[SinrWidth-1:HalfWidth]) * GainPartialWidth'(kn);
+    end
+  end
+
+  // stage 2: level units and gain sum
+  logic signed [Dims-1:0][UWidth-1:0] u2_q;
+  logic [GainSumWidth-1:0] gain_sum_q;
+
+  function automatic logic signed [UWidth-1:0] round_u(
+      input logic signed [UProductWidth-1:0] value);
+    logic signed [UProductWidth-1:0] rounded;
+    rounded = (value + UProductWidth'(1 << 14)) >>> 15;
+    if (rounded > UMax) return UMax[UWidth-1:0];
+    if (rounded < UMin) return UMin[UWidth-1:0];
+    return rounded[UWidth-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[1]) begin
+      for (int unsigned dim = 0; dim < Dims; dim++) begin
+        u2_q[dim] <= round_u(u_product_q[dim]);
+      end
+      gain_sum_q <= (GainSumWidth'(gain_high_q) << HalfWidth) + GainSumWidth'(gain_low_q);
+    end
+  end
+
+  // stage 3: gain and hard decision
+  logic signed [Dims-1:0][UWidth-1:0] u3_q;
+  logic [Dims-1:0][PositionWidth-1:0] position_q;
+  logic [GainWidth-1:0] gain3_q;
+
+  function automatic logic [PositionWidth-1:0] decide(input logic signed [UWidth-1:0] u,
+                                                      input logic [2:0] q);
+    logic signed [UWidth+2:0] shifted;
+    logic signed [UWidth+2:0] top;
+    shifted = ((UWidth + 3)'(u) + ((UWidth + 3)'(LevelUnit) <<< q)) >>> 11;
+    top = ((UWidth + 3)'(1) <<< q) - 1'b1;
+    if (shifted < 0) return '0;
+    if (shifted > top) return top[PositionWidth-1:0];
+    return shifted[PositionWidth-1:0];
+  endfunction
+
+  function automatic logic [GainWidth-1:0] round_gain(input logic [GainSumWidth-1:0] value);
+    logic [GainSumWidth-1:0] rounded;
+    rounded = (value + GainSumWidth'(1 << 15)) >> 16;
+    return (rounded >= GainSumWidth'(1 << GainWidth)) ? '1 : rounded[GainWidth-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[2]) begin
+      gain3_q <= round_gain(gain_sum_q);
+      for (int unsigned dim = 0; dim < Dims; dim++) begin
+        u3_q[dim] <= u2_q[dim];
+        position_q[dim] <= decide(u2_q[dim], bits);
+      end
+    end
+  end
+
+  // stage 4: nearest level of each bit value
+  logic [MaxBits-1:0] bit_on;
+  logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] distance_q;
+  logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] pair_q;
+  logic signed [Dims-1:0][UWidth-1:0] u4_q;
+  logic [GainWidth-1:0] gain4_q;
+
+  always_comb begin
+    for (int unsigned j = 0; j < MaxBits; j++) begin
+      bit_on[j] = (3'(j) < bits);
+    end
+  end
+
+  function automatic level_t level_of(input logic [PositionWidth-1:0] position,
+                                      input logic [2:0] q);
+    return level_t'({position, 1'b0}) - (level_t'(1) <<< q) + level_t'(1);
+  endfunction
+
+  // the run of equal labels around the decision is bounded by the levels
+  // below and above it; the nearer one carries the other label
+  function automatic logic [2*LevelWidth-1:0] bit_levels(input logic [PositionWidth-1:0] position,
+                                                         input logic signed [UWidth-1:0] u,
+                                                         input logic [2:0] q, input logic [2:0] j);
+    logic [2:0] k;
+    logic [PositionWidth-1:0] run_mask;
+    logic [PositionWidth-1:0] offset;
+    logic signed [PositionWidth+1:0] start;
+    logic [PositionWidth-1:0] below;
+    logic signed [PositionWidth+1:0] above;
+    logic below_ok;
+    logic above_ok;
+    logic label;
+    level_t own;
+    level_t other;
+    level_t zero_level;
+    level_t one_level;
+    logic signed [UWidth+1:0] middle;
+    k = q - 1'b1 - j;
+    run_mask = (PositionWidth'(2) << k) - 1'b1;
+    offset = (position + (PositionWidth'(1) << k)) & run_mask;
+    start = $signed({2'b00, position}) - $signed({2'b00, offset});
+    below = PositionWidth'(start - 1'b1);
+    above = start + $signed((PositionWidth + 2)'(2) << k);
+    below_ok = (start > 0);
+    above_ok = (above < $signed((PositionWidth + 2)'(1) << q));
+    label = !(position[k] ^ position[k+1]);
+    own = level_of(position, q);
+    middle = (UWidth + 2)'(level_of(below, q) + level_of(above[PositionWidth-1:0], q)) <<< 9;
+    if (below_ok && (!above_ok || ((UWidth + 2)'(u) < middle))) begin
+      other = level_of(below, q);
+    end else begin
+      other = level_of(above[PositionWidth-1:0], q);
+    end
+    zero_level = label ? other : own;
+    one_level  = label ? own : other;
+    return {zero_level - one_level, zero_level + one_level};
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[3]) begin
+      gain4_q <= gain3_q;
+      for (int unsigned dim = 0; dim < Dims; dim++) begin
+        u4_q[dim] <= u3_q[dim];
+        for (int unsigned j = 0; j < MaxBits; j++) begin
+          if (bit_on[j]) begin
+            {distance_q[dim][j], pair_q[dim][j]} <=
+                bit_levels(position_q[dim], u3_q[dim], bits, 3'(j));
+          end
+        end
+      end
+    end
+  end
+
+  // stage 5: offset from the midpoint
+  logic signed [Dims-1:0][MaxBits-1:0][ErrorWidth-1:0] error_q;
+  logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] distance5_q;
+  logic signed [ErrorWidth-1:0] bpsk_sum_q;
+  logic [GainWidth-1:0] gain5_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[4]) begin
+      gain5_q <= gain4_q;
+      bpsk_sum_q <= ErrorWidth'($signed(u4_q[0])) + ErrorWidth'($signed(u4_q[1]));
+      for (int unsigned dim = 0; dim < Dims; dim++) begin
+        for (int unsigned j = 0; j < MaxBits; j++) begin
+          if (bit_on[j]) begin
+            error_q[dim][j] <= (ErrorWidth'($signed(
+                u4_q[dim]
+            )) <<< 1) - (ErrorWidth'($signed(
+                pair_q[dim][j]
+            )) <<< 10);
+            distance5_q[dim][j] <= distance_q[dim][j];
+          end
+        end
+      end
+    end
+  end
+
+  // stage 6: metric
+  logic signed [Dims-1:0][MaxBits-1:0][MetricWidth-1:0] metric_q;
+  logic [GainWidth-1:0] gain6_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[5]) begin
+      gain6_q <= gain5_q;
+      for (int unsigned dim = 0; dim < Dims; dim++) begin
+        for (int unsigned j = 0; j < MaxBits; j++) begin
+          if (bit_on[j]) begin
+            metric_q[dim][j] <= MetricWidth'($signed(distance5_q[dim][j])) *
+                MetricWidth'($signed(error_q[dim][j]));
+          end
+        end
+      end
+      if (bpsk) begin
+        metric_q[0][0] <= MetricWidth'(bpsk_sum_q) <<< 2;
+      end
+    end
+  end
+
+  // stage 7: gain times metric as two partial products
+  logic signed [Dims-1:0][MaxBits-1:0][PartialWidth-1:0] low_q;
+  logic signed [Dims-1:0][MaxBits-1:0][PartialWidth-1:0] high_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[6]) begin
+      for (int unsigned dim = 0; dim < Dims; dim++) begin
+        for (int unsigned j = 0; j < MaxBits; j++) begin
+          if (bit_on[j] && !(bpsk && (dim != 0))) begin
+            low_q[dim][j] <= PartialWidth'($signed(
+                {1'b0, gain6_q[HalfWidth-1:0]}
+            )) * PartialWidth'($signed(
+                metric_q[dim][j]
+            ));
+            high_q[dim][j] <= PartialWidth'($signed(
+                {1'b0, gain6_q[GainWidth-1:HalfWidth]}
+            )) * PartialWidth'($signed(
+                metric_q[dim][j]
+            ));
+          end
+        end
+      end
+    end
+  end
+
+  // stage 8: sum
+  logic signed [Dims-1:0][MaxBits-1:0][ProductWidth-1:0] product_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[7]) begin
+      for (int unsigned dim = 0; dim < Dims; dim++) begin
+        for (int unsigned j = 0; j < MaxBits; j++) begin
+          if (bit_on[j] && !(bpsk && (dim != 0))) begin
+            product_q[dim][j] <= (ProductWidth'($signed(high_q[dim][j])) <<< HalfWidth) +
+                ProductWidth'($signed(low_q[dim][j]));
+          end
+        end
+      end
+    end
+  end
+
+  // stage 9: round and clamp to the byte
+  function automatic logic [7:0] clamp_llr(input logic signed [ProductWidth-1:0] value);
+    logic signed [ProductWidth-1:0] rounded;
+    rounded = (value + ProductWidth'(1 << 15)) >>> 16;
+    if (rounded > LlrMax) return LlrMax[7:0];
+    if (rounded < LlrMin) return LlrMin[7:0];
+    return rounded[7:0];
+  endfunction
+
+  logic [MaxQm-1:0][7:0] llr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[8]) begin
+      llr_q <= '0;
+      for (int unsigned j = 0; j < MaxBits; j++) begin
+        for (int unsigned dim = 0; dim < Dims; dim++) begin
+          if (bit_on[j] && !(bpsk && (dim != 0))) begin
+            llr_q[2*j+dim] <= clamp_llr(product_q[dim][j]);
+          end
+        end
+      end
+    end
+  end
+
+  assign llr_o = llr_q;
+
+`ifndef SYNTHESIS
+  metric_fits :
+  assert property (@(posedge clk_i) step_i[6] |-> ($signed(
+      metric_q[0][0]
+  ) < (MetricWidth'(1) <<< 22)) && ($signed(
+      metric_q[0][0]
+  ) > -(MetricWidth'(1) <<< 22)))
+  else $error("ckd_llr_demap: metric beyond its exact width");
+`endif
+
+endmodule
