@@ -302,7 +302,9 @@ def run(job, y, coefficients, sequences=None):
                 solves[s, prb]["sinr"][0] = sinr
                 solves[s, prb]["ib"][0] = ib
                 solves[s, prb]["bb"][0] = bb
-    sinr_sum = [sum(solves[s, prb]["sinr"][l] for s in range(npos) for prb in range(n))
+    # only positions that some data symbol uses are solved, so only they report
+    segments = sorted({sym.position for sym in lay.data_symbols()})
+    sinr_sum = [sum(solves[s, prb]["sinr"][l] for s in segments for prb in range(n))
                 for l in range(nl)]
 
     # equalizer and llr per data symbol
@@ -356,7 +358,7 @@ def run(job, y, coefficients, sequences=None):
         llrs[sym.index] = [llr_layer(xr[l], xi[l], sinrs[prbs, l], job.layers[l].qm)
                            for l in range(nl)]
 
-    report = reports(job, geo, slope, rsrp_sum, cfo_sum, sinr_sum)
+    report = reports(job, geo, slope, rsrp_sum, cfo_sum, sinr_sum, len(segments))
     return {"layout": lay, "equalized": equalized, "llr": llrs, "report": report,
             "slope": slope, "cfo": w, "hp": hp, "cov": cov, "solves": solves}
 
@@ -566,14 +568,14 @@ def dbq(v):
     return rnd((b - 1) * 197283 + LG[m8 - 128], 8)
 
 
-def reports(job, geo, slope, rsrp_sum, cfo_sum, sinr_sum):
+def reports(job, geo, slope, rsrp_sum, cfo_sum, sinr_sum, segments):
     fields = {key: [0] * 4 for key in ("sinr", "rsrp", "timing", "cfo")}
     n = job.prb_count
     npos = len(geo.positions)
     mN, bN = norm16(n)
     yN = fx.recip(mN)
     for l in range(geo.nl):
-        fields["sinr"][l] = sat(dbq(sinr_sum[l]) - dbq(n * npos) - 6165, 16)
+        fields["sinr"][l] = sat(dbq(sinr_sum[l]) - dbq(n * segments) - 6165, 16)
         fields["rsrp"][l] = sat(dbq(rsrp_sum[l]) - dbq(n * npos * geo.na) - 22348, 16)
         fields["timing"][l] = sat(rnd(-slope[l], 8), 16)
         w_mean = sat(rnd(cfo_sum[l] * yN, 15 + bN), 16)
