@@ -24,6 +24,7 @@ lint:
 	  if grep -q '^lint:' $$dir/Makefile; then $(MAKE) -C $$dir lint || exit 1; fi; \
 	done
 	python3 rtl/gen/ckd_dmrs_jump_gen.py --check
+	python3 rtl/gen/ckd_tdec_twiddle_gen.py --check
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -552,6 +552,91 @@ falls below about 2^2.
 **Saturated input.** Every stage saturates as stated. The sums that are stated
 exact cannot overflow for any 16-bit grid.
 
+Transform decoder
+-----------------
+
+ckd_tdec computes the unitary IDFT of each DFT-s-OFDM data symbol of M = 12·N
+samples, N = 2^a·3^b·5^c, as a decimation-in-frequency sequence of radix-2, 3,
+4 and 5 stages with twiddles from a table. Internal samples are 18-bit I and Q
+(``sat(·, 18)`` below), and the input X(k) in Q3.12 enters as ``d(k) = 2·X(k)``.
+
+**Stage plan.** M always holds the factors 4 and 3, which take the first and
+the last stage. The stages run in this order: one radix-4 stage, floor(a/2)
+radix-4 stages, one radix-2 stage when a is odd, b radix-3 stages, c radix-5
+stages and one radix-3 stage. P is the number of stages.
+Stage s has the radix R_s, the stride ``S_s`` (the product of the radices of the
+stages before it, S_1 = 1) and the length ``L_s = M / (S_s·R_s)``.
+
+**Stage.** Stage s works in place on the array d of M values. For every block
+base B that is a multiple of R_s·L_s and every j from 0 to L_s - 1, the inputs
+``x_r = d(B + r·L_s + j)``, r = 0 to R_s - 1, give the outputs y_m of the
+butterfly below, and each is rotated back into ``d(B + m·L_s + j)``::
+
+    u       = round(2^32 / M)
+    v_s     = (S_s · u) mod 2^32
+    theta   = (m · j · v_s) mod 2^32
+    d(B + m·L_s + j) = sat(rnd(y_m · w(theta), 16), 18)
+
+The complex product is exact before rounding. The twiddle w(theta) is
+``cos + j·sin`` of the phase theta (full turn 2^32), read from a quarter-wave
+table::
+
+    i      = ((theta + 2^19) >> 20) mod 4096,   q = i >> 10,   k = i mod 1024
+    T[k]   = round(2^16 · sin(pi·k / 2048)),   k = 0 .. 1024
+    sin(i) = T[k], T[1024 - k], -T[k], -T[1024 - k]   for q = 0, 1, 2, 3
+    cos(i) = sin((i + 1024) mod 4096)
+
+The table and u are generated into ckd_tdec_twiddle_pkg. For m = 0 or j = 0 the
+twiddle is 2^16 and the rotation returns y_m unchanged.
+
+**Butterflies.** The sums are exact, and every output is ``sat(rnd(·, 1), 18)``
+or ``sat(rnd(·, 17), 18)`` as shown, applied to the real and imaginary parts.
+For a complex Z, ``j·Z`` is ``(-Im Z, Re Z)``. The constants are Q1.16::
+
+    radix 2:  y0 = rnd(x0 + x1, 1),  y1 = rnd(x0 - x1, 1)
+
+    radix 4:  a = x0 + x2,  b = x0 - x2,  c = x1 + x3,  e = x1 - x3
+              y0 = rnd(a + c, 1),    y1 = rnd(b + j·e, 1)
+              y2 = rnd(a - c, 1),    y3 = rnd(b - j·e, 1)
+
+    radix 3:  s = x1 + x2,  e = x1 - x2
+              t  = 2^16·x0 - 2^15·s,   z = K3·e
+              y0 = rnd(x0 + s, 1),  y1 = rnd(t + j·z, 17),  y2 = rnd(t - j·z, 17)
+
+    radix 5:  a1 = x1 + x4,  a2 = x2 + x3,  b1 = x1 - x4,  b2 = x2 - x3
+              r1 = 2^16·x0 + C1·a1 + C2·a2,   r2 = 2^16·x0 + C2·a1 + C1·a2
+              i1 = S1·b1 + S2·b2,             i2 = S2·b1 - S1·b2
+              y0 = rnd(x0 + a1 + a2, 1)
+              y1 = rnd(r1 + j·i1, 17),  y4 = rnd(r1 - j·i1, 17)
+              y2 = rnd(r2 + j·i2, 17),  y3 = rnd(r2 - j·i2, 17)
+
+    K3 = 56756,  C1 = 20252,  C2 = -53020,  S1 = 62328,  S2 = 38521
+
+These are round(2^16·x) of sqrt(3)/2, cos(2pi/5), cos(4pi/5), sin(2pi/5) and
+sin(4pi/5). Every stage scales by 1/2, so a radix-4 stage keeps the RMS of a
+noise-like signal, radix 2 lowers it by 3 dB, radix 3 by 1.2 dB, and radix 5
+raises it by 1 dB.
+
+**Output order and scale.** After the last stage, d(t) holds output sample n,
+where t and n share the stage digits m_s (0 to R_s - 1)::
+
+    t = sum over s of m_s · L_s,    n = sum over s of m_s · S_s
+
+The unitary scale is applied once::
+
+    G    = round(2^15 · 2^P / sqrt(M))                     (17 bits unsigned)
+    x(n) = sat(rnd(d(t) · G, 16), 16)                      (Q3.12)
+
+G is generated with u into the size table of ckd_tdec_twiddle_pkg, indexed by N.
+
+**Accuracy.** For a unit-power QAM symbol the error power of x against the exact
+unitary IDFT is below -55 dB for every N, and about -60 dB at worst, set mainly
+by the 4,096-point twiddle phase. Inputs near full scale can saturate inside a
+stage, as stated above.
+
+Each output sample carries the symbol's sinr of layer 0, and the other layers
+are zero.
+
 Stream formats
 --------------
 

@@ -1,14 +1,16 @@
-// not built: this unit accepts every input and produces nothing, so a job that
-// needs it never completes
 module ckd_tdec
   import ckd_pkg::*;
+  import ckd_tdec_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault
 ) (
     input  logic clk_i,
     input  logic rst_ni,
     input  logic flush_i,
+    // only the prb count of the job is read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  job_t job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic eq_valid_i,
     output logic eq_ready_o,
     input  eq_t  eq_i,
@@ -18,9 +20,293 @@ module ckd_tdec
     output logic idle_o
 );
 
-  assign eq_ready_o = 1'b1;
-  assign out_valid_o = 1'b0;
-  assign out_o = '0;
-  assign idle_o = 1'b1;
+  localparam int unsigned EntryDepth = 16;
+  localparam int unsigned SampleCountWidth = 16;
+
+  typedef logic [SampleCountWidth-1:0] sample_count_t;
+
+  // transform size and stage plan of the job
+  logic plan_ready;
+  logic [PointWidth-1:0] points;
+  logic [16:0] gain;
+  logic [SlotCount-1:0] active;
+  logic [LengthWidth-1:0] length[SlotCount];
+  logic [PhaseWidth-1:0] step[SlotCount];
+  logic signed [PointWidth:0] increment[SlotCount];
+
+  ckd_tdec_plan u_plan (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .prbs_i     (job_i.prb_count),
+      .ready_o    (plan_ready),
+      .points_o   (points),
+      .gain_o     (gain),
+      .active_o   (active),
+      .length_o   (length),
+      .step_o     (step),
+      .increment_o(increment)
+  );
+
+  // input side
+  logic clear;
+  logic ending_q;
+  logic entry_ready;
+  logic entry_valid;
+  logic entry_pop;
+  entry_t entry_in;
+  entry_t entry_head;
+  logic [$clog2(EntryDepth+1)-1:0] entry_count;
+  logic sink_ready;
+  logic accept;
+  logic take_sample;
+  logic drain;
+  logic advance;
+  sample_count_t in_count_q;
+  sample_count_t out_count_q;
+  report_sums_t sums_q;
+  slope_t slope_q;
+
+  assign eq_ready_o = plan_ready && !ending_q && entry_ready && sink_ready;
+  assign accept = eq_valid_i && eq_ready_o;
+  assign take_sample = accept && eq_i.data;
+  // the last symbol leaves the delay banks only when later samples push it, so the end
+  // of the job is followed by padding advances
+  assign drain = ending_q && (in_count_q != out_count_q) && sink_ready;
+  assign advance = take_sample || drain;
+
+  always_comb begin
+    entry_in.symbol = eq_i.symbol;
+    entry_in.sinr = eq_i.sinr[0];
+    entry_in.data = eq_i.data;
+    entry_in.last_of_symbol = eq_i.last_of_symbol;
+    entry_in.last_of_job = eq_i.last_of_job;
+  end
+
+  ckd_fifo #(
+      .T(entry_t),
+      .Depth(EntryDepth)
+  ) u_entries (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (accept && (eq_i.last_of_symbol || eq_i.last_of_job)),
+      .in_ready_o (entry_ready),
+      .in_i       (entry_in),
+      .out_valid_o(entry_valid),
+      .out_ready_i(entry_pop),
+      .out_o      (entry_head),
+      .count_o    (entry_count)
+  );
+
+  logic writer_ready;
+  logic write_real;
+  logic write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ending_q <= 1'b0;
+      in_count_q <= '0;
+      out_count_q <= '0;
+    end else if (clear) begin
+      ending_q <= 1'b0;
+      in_count_q <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (accept && eq_i.last_of_job) begin
+        ending_q <= 1'b1;
+      end
+      if (take_sample) begin
+        in_count_q <= in_count_q + 1'b1;
+      end
+      if (write) begin
+        out_count_q <= out_count_q + 1'b1;
+      end
+    end
+  end
+
+  // samples of the symbol being received
+  logic [PointWidth-1:0] symbol_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      symbol_count_q <= '0;
+    end else if (clear) begin
+      symbol_count_q <= '0;
+    end else if (take_sample) begin
+      symbol_count_q <= eq_i.last_of_symbol ? '0 : symbol_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && eq_i.last_of_job) begin
+      sums_q  <= eq_i.sums;
+      slope_q <= eq_i.slope;
+    end
+  end
+
+  // stage chain, inputs in Q4.13
+  sample_t stage_in[SlotCount+1];
+  logic [SlotCount:0] stage_valid;
+
+  assign stage_in[0].i  = take_sample ? $signed({eq_i.x[0].i[15], eq_i.x[0].i, 1'b0}) : 18'sd0;
+  assign stage_in[0].q  = take_sample ? $signed({eq_i.x[0].q[15], eq_i.x[0].q, 1'b0}) : 18'sd0;
+  assign stage_valid[0] = 1'b1;
+
+  for (genvar slot = 0; slot < FixedThreeSlot; slot++) begin : g_stage
+    ckd_tdec_stage #(
+        .Radix    (SlotRadix[slot]),
+        .MaxLength(SlotMaxLength[slot])
+    ) u_stage (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear),
+        .advance_i  (advance),
+        .active_i   (active[slot]),
+        .length_i   (length[slot]),
+        .step_i     (step[slot]),
+        .in_valid_i (stage_valid[slot]),
+        .in_i       (stage_in[slot]),
+        .out_valid_o(stage_valid[slot+1]),
+        .out_o      (stage_in[slot+1])
+    );
+  end
+
+  ckd_tdec_point u_point (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .advance_i  (advance),
+      .in_valid_i (stage_valid[FixedThreeSlot]),
+      .in_i       (stage_in[FixedThreeSlot]),
+      .out_valid_o(stage_valid[SlotCount]),
+      .out_o      (stage_in[SlotCount])
+  );
+
+  // unitary scale
+  logic signed [35:0] scaled_q[2];
+  logic scaled_valid_q;
+  cplx16_t result_q;
+  logic result_valid_q;
+
+  function automatic logic signed [15:0] round_sat16(logic signed [35:0] value);
+    logic signed [36:0] rounded;
+    rounded = (37'(value) + 37'sd32768) >>> 16;
+    if (rounded > 37'sd32767) begin
+      return 16'sd32767;
+    end else if (rounded < -37'sd32768) begin
+      return -16'sd32768;
+    end
+    return $signed(rounded[15:0]);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scaled_valid_q <= 1'b0;
+      result_valid_q <= 1'b0;
+    end else if (clear) begin
+      scaled_valid_q <= 1'b0;
+      result_valid_q <= 1'b0;
+    end else if (advance) begin
+      scaled_valid_q <= stage_valid[SlotCount];
+      result_valid_q <= scaled_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      scaled_q[0] <= stage_in[SlotCount].i * $signed({1'b0, gain});
+      scaled_q[1] <= stage_in[SlotCount].q * $signed({1'b0, gain});
+      result_q.i  <= round_sat16(scaled_q[0]);
+      result_q.q  <= round_sat16(scaled_q[1]);
+    end
+  end
+
+  // samples past the job's last input are flush padding
+  assign write_real = result_valid_q && (out_count_q != in_count_q);
+  assign sink_ready = !write_real || writer_ready;
+  assign write = advance && write_real;
+
+  // reorder and output
+  out_record_t record;
+  logic record_valid;
+  logic reorder_idle;
+
+  ckd_tdec_reorder u_reorder (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .points_i     (points),
+      .active_i     (active),
+      .increment_i  (increment),
+      .write_i      (write),
+      .write_ready_o(writer_ready),
+      .write_data_i (result_q),
+      .head_valid_i (entry_valid),
+      .head_pop_o   (entry_pop),
+      .head_i       (entry_head),
+      .out_valid_o  (record_valid),
+      .out_ready_i  (out_ready_i),
+      .out_o        (record),
+      .idle_o       (reorder_idle)
+  );
+
+  always_comb begin
+    out_o = '0;
+    out_o.x[0] = record.x;
+    out_o.sinr[0] = record.sinr;
+    out_o.symbol = record.symbol;
+    out_o.data = record.data;
+    out_o.last_of_symbol = record.last_of_symbol;
+    out_o.last_of_job = record.last_of_job;
+    if (record.last_of_job) begin
+      out_o.sums  = sums_q;
+      out_o.slope = slope_q;
+    end
+  end
+
+  assign out_valid_o = record_valid;
+  assign clear = flush_i || (out_valid_o && out_ready_i && record.last_of_job);
+  assign idle_o = !ending_q && (in_count_q == out_count_q) && (entry_count == '0) && reorder_idle;
+
+`ifndef SYNTHESIS
+  input_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    eq_valid_i && !eq_ready_o |=> eq_valid_i && $stable(
+      eq_i
+  ))
+  else $error("ckd_tdec: input transfer changed before it was taken");
+
+  output_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_o
+  ))
+  else $error("ckd_tdec: output changed while stalled");
+
+  job_end_closes_symbol :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    accept && eq_i.data && eq_i.last_of_job |-> eq_i.last_of_symbol)
+  else $error("ckd_tdec: job ends inside a symbol");
+
+  symbol_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    take_sample |-> (eq_i.last_of_symbol == (symbol_count_q == points - 1'b1)))
+  else $error("ckd_tdec: symbol length differs from 12 times the prb count");
+
+  no_sample_during_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain |-> !take_sample)
+  else $error("ckd_tdec: input taken while the pipeline is flushed");
+
+  size_supported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) take_sample |-> (points != '0))
+  else $error("ckd_tdec: prb count is not of the form 2^a 3^b 5^c");
+
+  for (genvar layer = 1; layer < MaxLayers; layer++) begin : g_lane_checks
+    other_layers_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> (out_o.x[layer] == '0) && (out_o.sinr[layer] == '0))
+    else $error("ckd_tdec: a layer other than 0 reaches the output");
+  end
+`endif
 
 endmodule

@@ -29,6 +29,13 @@ ckd_cov.sv
 ckd_wgt.sv
 ckd_eq_layer.sv
 ckd_eq.sv
+ckd_tdec_twiddle_pkg.sv
+ckd_tdec_pkg.sv
+ckd_tdec_bfly.sv
+ckd_tdec_stage.sv
+ckd_tdec_point.sv
+ckd_tdec_plan.sv
+ckd_tdec_reorder.sv
 ckd_tdec.sv
 ckd_llr_demap.sv
 ckd_llr_report.sv
