@@ -453,26 +453,25 @@ which is an odd integer from -(2^q - 1) to 2^q - 1. A constellation point is
 ``(level_I + j·level_Q) / sqrt(Nm)`` with Nm = 2, 10, 42, 170 for QPSK, 16QAM,
 64QAM and 256QAM.
 
-**Scaling.** Per layer and RE the sinr is combined with 1/Nm into a 16-bit
-mantissa gm and an exponent gb, and each component X of the equalized value
-(Q3.12) is taken to level units (Q5.10)::
+**Scaling.** Per layer and RE the sinr is combined with 1/Nm, and each
+component X of the equalized value (Q3.12) is taken to level units (Q5.10)::
 
-    g        = sinr * Kn                       (exact, 47 bits)
-    (gm, gb) = norm16(g)                       (g >= 1)
-    U        = sat(rnd(X * Kq, 15), 16)
+    gq = usat(rnd(sinr * Kn, 16), 24)
+    U  = sat(rnd(X * Kq, 15), 16)
 
-    Kn = 8388608, 1677722, 399458, 98690       (round(2^24/Nm))
+    Kn = 32768, 6554, 1560, 386                (round(2^16/Nm))
     Kq = 11585, 25905, 53090, 106811           (round(2^13·sqrt(Nm)))
 
-The values are listed for QPSK, 16QAM, 64QAM and 256QAM. When g = 0 every LLR
-of the RE and layer is zero.
+The values are listed for QPSK, 16QAM, 64QAM and 256QAM. gq keeps no fraction
+bits, so at low SINR the scale of the higher orders is coarse (for 256QAM at
+0 dB, gq is 2 where the exact value is 1.5).
 
 **Metric.** For bit c_j of a dimension, s0 and s1 are the levels nearest to U
 among those with c_j = 0 and c_j = 1 (a tie can take either, the metric is the
 same). Then::
 
     mt  = (s0 - s1) * (2*U - 1024*(s0 + s1))          (exact, 23 bits)
-    LLR = min(max(rnd(gm * mt, 56 - gb), -127), 127)
+    LLR = min(max(rnd(gq * mt, 16), -127), 127)
 
 mt is the difference of the squared distances to the two nearest levels in
 units of 2^-10.

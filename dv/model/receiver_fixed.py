@@ -7,6 +7,7 @@ import numpy as np
 import dmrs
 import fixedpoint as fx
 import layout
+import tdec
 
 MASK24 = (1 << 24) - 1
 
@@ -353,7 +354,7 @@ def run(job, y, coefficients, sequences=None):
             c, sn = rot(psi)
             xr[l], xi[l] = cmul(o_r, o_i, c, sn, 16, 15)
         if job.dfts:
-            xr[0], xi[0] = idft_q12(xr[0], xi[0])
+            xr[0], xi[0] = tdec.idft(xr[0], xi[0])
         equalized[sym.index] = (xr, xi, sinrs[prbs].T)
         llrs[sym.index] = [llr_layer(xr[l], xi[l], sinrs[prbs, l], job.layers[l].qm)
                            for l in range(nl)]
@@ -490,14 +491,6 @@ def solve(h, cov, na, nl):
 
 def complex_pair(value):
     return int(value[0]), int(value[1])
-
-
-def idft_q12(xr, xi):
-    """Unitary IDFT of one DFT-s-OFDM symbol, rounded to Q3.12."""
-    x = (xr + 1j * xi).astype(np.complex128)
-    out = np.fft.ifft(x) * np.sqrt(len(x))
-    return (sat(np.floor(out.real + 0.5).astype(np.int64), 16),
-            sat(np.floor(out.imag + 0.5).astype(np.int64), 16))
 
 
 NM = {1: 2, 2: 2, 4: 10, 6: 42, 8: 170}
