@@ -26,6 +26,19 @@ ckd_tint.sv
 ckd_cov_resid.sv
 ckd_cov_norm.sv
 ckd_cov.sv
+ckd_wgt_pkg.sv
+ckd_wgt_mul.sv
+ckd_wgt_cmul_wide.sv
+ckd_wgt_shift.sv
+ckd_wgt_ctrl.sv
+ckd_wgt_seq.sv
+ckd_wgt_build.sv
+ckd_wgt_pivot.sv
+ckd_wgt_update.sv
+ckd_wgt_forward.sv
+ckd_wgt_back.sv
+ckd_wgt_mean.sv
+ckd_wgt_out.sv
 ckd_wgt.sv
 ckd_eq_layer.sv
 ckd_eq.sv

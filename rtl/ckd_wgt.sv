@@ -1,7 +1,6 @@
-// not built: this unit accepts every input and produces nothing, so a job that
-// needs it never completes
 module ckd_wgt
   import ckd_pkg::*;
+  import ckd_wgt_pkg::*;
 #(
     parameter cfg_t Cfg = CfgDefault
 ) (
@@ -28,14 +27,216 @@ module ckd_wgt
     output logic idle_o
 );
 
-  assign chan_rsp_ready_o = 1'b1;
-  assign cov_rsp_ready_o = 1'b1;
-  assign chan_req_valid_o = 1'b0;
-  assign chan_req_o = '0;
-  assign cov_req_valid_o = 1'b0;
-  assign cov_req_o = '0;
-  assign weights_valid_o = 1'b0;
-  assign weights_o = '0;
-  assign idle_o = 1'b1;
+  localparam int unsigned InFlight = 4;
+  localparam int unsigned Stages = 11;
+  localparam int unsigned TagCountWidth = unsigned'($clog2(InFlight + 1));
+
+  if (Cfg.NumAntennas > MaxAntennas || Cfg.NumLayers > MaxLayers) begin : g_size_check
+    $error("ckd_wgt: the solve is built for at most four antennas and four layers");
+  end
+
+  logic seq_idle;
+  logic tag_push;
+  tag_t tag_in;
+  logic tag_ready;
+  logic tag_valid;
+  tag_t tag;
+  logic [TagCountWidth-1:0] tag_count;
+  logic build_valid;
+  logic build_ready;
+  logic build_load;
+  slope_t slope_q;
+  logic [MaxLayers-1:0][47:0] rsrp_q;
+  logic [MaxLayers-1:0][31:0] cfo_sum_q;
+
+  // stage chain: build, pivot 0, update 0, ..., pivot 3, forward, back, out
+  logic [Stages-1:0] stage_valid;
+  logic [Stages-1:0] stage_ready;
+  logic [Stages-1:0] stage_busy;
+  solve_t stage_data[Stages];
+
+  ckd_wgt_seq #(
+      .Credits(InFlight)
+  ) u_seq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .job_i           (job_i),
+      .chan_req_valid_o(chan_req_valid_o),
+      .chan_req_ready_i(chan_req_ready_i),
+      .chan_req_o      (chan_req_o),
+      .cov_req_valid_o (cov_req_valid_o),
+      .cov_req_ready_i (cov_req_ready_i),
+      .cov_req_o       (cov_req_o),
+      .tag_valid_o     (tag_push),
+      .tag_o           (tag_in),
+      .release_i       (build_load),
+      .idle_o          (seq_idle)
+  );
+
+  ckd_fifo #(
+      .T    (tag_t),
+      .Depth(InFlight)
+  ) u_tags (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (tag_push),
+      .in_ready_o (tag_ready),
+      .in_i       (tag_in),
+      .out_valid_o(tag_valid),
+      .out_ready_i(build_load),
+      .out_o      (tag),
+      .count_o    (tag_count)
+  );
+
+  // responses come back in request order, one of each per solve
+  assign build_valid = chan_rsp_valid_i && cov_rsp_valid_i && tag_valid;
+  assign build_load = build_valid && build_ready;
+  assign chan_rsp_ready_o = build_load;
+  assign cov_rsp_ready_o = build_load;
+
+  // slope and report sums ride with the first prb of a segment
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_q <= '0;
+      rsrp_q <= '0;
+      cfo_sum_q <= '0;
+    end else if (flush_i) begin
+      slope_q <= '0;
+      rsrp_q <= '0;
+      cfo_sum_q <= '0;
+    end else if (build_load && chan_rsp_i.first) begin
+      slope_q <= chan_rsp_i.slope;
+      rsrp_q <= chan_rsp_i.sums.rsrp;
+      cfo_sum_q <= chan_rsp_i.sums.cfo;
+    end
+  end
+
+  ckd_wgt_build u_build (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .job_i      (job_i),
+      .in_valid_i (build_valid),
+      .in_ready_o (build_ready),
+      .chan_i     (chan_rsp_i),
+      .cov_i      (cov_rsp_i),
+      .tag_i      (tag),
+      .out_valid_o(stage_valid[0]),
+      .out_ready_i(stage_ready[1]),
+      .out_o      (stage_data[0]),
+      .busy_o     (stage_busy[0])
+  );
+
+  // ldl, one pivot and one schur update per stage
+  for (genvar k = 0; k < Size; k++) begin : g_ldl
+    localparam int unsigned PivotStage = 2 * k + 1;
+
+    ckd_wgt_pivot #(
+        .K(k)
+    ) u_pivot (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .job_i      (job_i),
+        .in_valid_i (stage_valid[PivotStage-1]),
+        .in_ready_o (stage_ready[PivotStage]),
+        .in_i       (stage_data[PivotStage-1]),
+        .out_valid_o(stage_valid[PivotStage]),
+        .out_ready_i(stage_ready[PivotStage+1]),
+        .out_o      (stage_data[PivotStage]),
+        .busy_o     (stage_busy[PivotStage])
+    );
+
+    if (k < Size - 1) begin : g_update
+      ckd_wgt_update #(
+          .K(k)
+      ) u_update (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (flush_i),
+          .in_valid_i (stage_valid[PivotStage]),
+          .in_ready_o (stage_ready[PivotStage+1]),
+          .in_i       (stage_data[PivotStage]),
+          .out_valid_o(stage_valid[PivotStage+1]),
+          .out_ready_i(stage_ready[PivotStage+2]),
+          .out_o      (stage_data[PivotStage+1]),
+          .busy_o     (stage_busy[PivotStage+1])
+      );
+    end
+  end
+
+  ckd_wgt_forward u_forward (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .job_i      (job_i),
+      .in_valid_i (stage_valid[7]),
+      .in_ready_o (stage_ready[8]),
+      .in_i       (stage_data[7]),
+      .out_valid_o(stage_valid[8]),
+      .out_ready_i(stage_ready[9]),
+      .out_o      (stage_data[8]),
+      .busy_o     (stage_busy[8])
+  );
+
+  ckd_wgt_back u_back (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .job_i      (job_i),
+      .in_valid_i (stage_valid[8]),
+      .in_ready_o (stage_ready[9]),
+      .in_i       (stage_data[8]),
+      .out_valid_o(stage_valid[9]),
+      .out_ready_i(stage_ready[10]),
+      .out_o      (stage_data[9]),
+      .busy_o     (stage_busy[9])
+  );
+
+  ckd_wgt_out u_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .job_i          (job_i),
+      .in_valid_i     (stage_valid[9]),
+      .in_ready_o     (stage_ready[10]),
+      .in_i           (stage_data[9]),
+      .slope_i        (slope_q),
+      .rsrp_i         (rsrp_q),
+      .cfo_sum_i      (cfo_sum_q),
+      .weights_valid_o(weights_valid_o),
+      .weights_ready_i(weights_ready_i),
+      .weights_o      (weights_o),
+      .bank_busy_i    (bank_busy_i),
+      .busy_o         (stage_busy[10])
+  );
+
+  assign stage_valid[10] = 1'b0;
+  assign stage_data[10] = '0;
+  assign stage_ready[0] = build_ready;
+
+  assign idle_o = seq_idle && !tag_valid && (stage_busy == '0);
+
+`ifndef SYNTHESIS
+  tag_never_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_push |-> tag_ready)
+  else $error("ckd_wgt: request issued without room for its tag");
+
+  first_response_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    build_load |-> chan_rsp_i.first == tag.first)
+  else $error("ckd_wgt: channel response out of step with its request");
+
+  tags_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_count <= TagCountWidth'(InFlight))
+  else $error("ckd_wgt: more solves in flight than credits");
+
+  idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    idle_o |-> !weights_valid_o && !chan_req_valid_o && !cov_req_valid_o)
+  else $error("ckd_wgt: transfer while idle");
+`endif
 
 endmodule

@@ -1,0 +1,60 @@
+ROOT    := $(abspath ../../..)
+BUILD   ?= $(ROOT)/build/unit_wgt
+RTL     ?= $(ROOT)/rtl
+PYTHON  ?= python3
+SEEDS   ?= 1 2 3
+JOBS    ?= 6
+
+SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_wgt_pkg.sv $(RTL)/ckd_lzc.sv $(RTL)/ckd_cmul.sv \
+           $(RTL)/ckd_recip.sv $(RTL)/ckd_fifo.sv $(RTL)/ckd_wgt_mul.sv \
+           $(RTL)/ckd_wgt_cmul_wide.sv $(RTL)/ckd_wgt_shift.sv $(RTL)/ckd_wgt_ctrl.sv \
+           $(RTL)/ckd_wgt_seq.sv $(RTL)/ckd_wgt_build.sv $(RTL)/ckd_wgt_pivot.sv \
+           $(RTL)/ckd_wgt_update.sv $(RTL)/ckd_wgt_forward.sv $(RTL)/ckd_wgt_back.sv \
+           $(RTL)/ckd_wgt_mean.sv $(RTL)/ckd_wgt_out.sv $(RTL)/ckd_wgt.sv
+BENCH   := tb_ckd_wgt.sv
+BINARY  := $(BUILD)/obj_dir/Vtb_ckd_wgt
+
+.PHONY: test lint elab clean
+
+test: $(BINARY)
+	@for seed in $(SEEDS); do \
+	  echo "seed $$seed"; \
+	  $(PYTHON) wgt_ref.py gen --seed $$seed --jobs $(JOBS) \
+	    --stim $(BUILD)/stim_$$seed.txt --expect $(BUILD)/expect_$$seed.txt || exit 1; \
+	  rm -f $(BUILD)/got_$$seed.txt; \
+	  $(BINARY) +stim=$(BUILD)/stim_$$seed.txt +out=$(BUILD)/got_$$seed.txt \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 > $(BUILD)/sim_$$seed.log 2>&1; status=$$?; \
+	  grep '^tb:' $(BUILD)/sim_$$seed.log; tail -n 1 $(BUILD)/sim_$$seed.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $(BUILD)/sim_$$seed.log; then \
+	    echo "ckd_wgt bench failed with seed $$seed, see $(BUILD)/sim_$$seed.log"; exit 1; \
+	  fi; \
+	  $(PYTHON) wgt_ref.py check --seed $$seed --jobs $(JOBS) --expect $(BUILD)/expect_$$seed.txt \
+	    --got $(BUILD)/got_$$seed.txt || exit 1; \
+	done
+
+$(BINARY): $(SOURCES) $(BENCH) | $(BUILD)
+	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -O3 \
+	  -CFLAGS -O1 \
+	  -Wno-fatal --top-module tb_ckd_wgt --Mdir $(BUILD)/obj_dir \
+	  $(SOURCES) $(BENCH) > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
+
+# waivers: the shared package holds constants of every unit (UNUSEDPARAM), and
+# the assertions sample the asynchronous reset (SYNCASYNCNET)
+lint:
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --top-module ckd_wgt $(SOURCES)
+	slang --top ckd_wgt -Weverything $(SOURCES)
+
+# no latch, no combinational loop, no undriven or multiply driven net
+ELAB    := read_slang -D SYNTHESIS -f $(BUILD)/elab.f --top ckd_wgt; hierarchy -check -top ckd_wgt;
+ELAB    += proc; flatten; opt_clean; check -assert;
+ELAB    += select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+
+elab: | $(BUILD)
+	printf '%s\n' $(SOURCES) > $(BUILD)/elab.f
+	yosys -q -l $(BUILD)/elab.log -p '$(ELAB)'
+
+$(BUILD):
+	mkdir -p $@
+
+clean:
+	rm -rf $(BUILD)

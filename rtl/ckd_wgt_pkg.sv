@@ -1,0 +1,86 @@
+package ckd_wgt_pkg;
+
+  import ckd_pkg::*;
+
+  localparam int unsigned Size = 4;
+  localparam int unsigned OffEntries = 6;
+  localparam int unsigned DiagWidth = 32;
+  localparam int unsigned LWidth = 24;
+  localparam int unsigned ZWidth = 26;
+  localparam int unsigned XWidth = 40;
+  localparam int unsigned RecipWidth = 32;
+  localparam int unsigned PivotExpWidth = 6;
+  localparam int unsigned NormWidth = 6;
+  localparam int unsigned BetaWidth = 24;
+  localparam int unsigned SinrWidth = 24;
+  localparam int unsigned ScaleWidth = 17;
+  localparam int unsigned BetaSumWidth = 33;
+  localparam int unsigned SinrSumWidth = 40;
+
+  typedef struct packed {
+    logic signed [DiagWidth-1:0] im;
+    logic signed [DiagWidth-1:0] re;
+  } c32_t;
+
+  typedef struct packed {
+    logic signed [LWidth-1:0] im;
+    logic signed [LWidth-1:0] re;
+  } c24_t;
+
+  typedef struct packed {
+    logic signed [ZWidth-1:0] im;
+    logic signed [ZWidth-1:0] re;
+  } c26_t;
+
+  typedef struct packed {
+    logic signed [XWidth-1:0] im;
+    logic signed [XWidth-1:0] re;
+  } c40_t;
+
+  // request order and segment flags of one solve
+  typedef struct packed {
+    logic bank;
+    prb_t prb;
+    position_t position;
+    logic first;
+    logic last_prb;
+    logic last_segment;
+  } tag_t;
+
+  // state of one solve as it moves down the stages, with the strictly lower
+  // triangle kept in the order (1,0) (2,0) (3,0) (2,1) (3,1) (3,2)
+  typedef struct packed {
+    tag_t tag;
+    phase16_t [MaxLayers-1:0] cfo;
+    cplx16_t [MaxAntennas-1:0][MaxLayers-1:0] h;
+    logic signed [NormWidth-1:0] t;
+    logic [Size-1:0][DiagWidth-1:0] diag;
+    c32_t [OffEntries-1:0] off;
+    c24_t [OffEntries-1:0] lq;
+    logic [Size-1:0][RecipWidth-1:0] y;
+    logic [Size-1:0][PivotExpWidth-1:0] b;
+    c26_t [MaxAntennas-1:0][MaxLayers-1:0] zq;
+    c40_t [MaxAntennas-1:0][MaxLayers-1:0] xq;
+    logic [MaxLayers-1:0][BetaWidth-1:0] beta;
+  } solve_t;
+
+  // index of (i, j), i > j, in the lower triangle order above
+  function automatic logic [2:0] off_index(logic [1:0] i, logic [1:0] j);
+    if (j == 2'd0) begin
+      return 3'(i) - 3'd1;
+    end else if (j == 2'd1) begin
+      return 3'(i) + 3'd1;
+    end
+    return 3'd5;
+  endfunction
+
+  // column shift s_k and row shift f_k of a pivot with bit length b
+  function automatic logic [PivotExpWidth-1:0] column_shift(logic [PivotExpWidth-1:0] b);
+    return PivotExpWidth'(24) + ((b + 1'b1) >> 1);
+  endfunction
+
+  function automatic logic [PivotExpWidth-1:0] row_shift(logic [PivotExpWidth-1:0] b);
+    return PivotExpWidth'(7) + (b >> 1);
+  endfunction
+
+endpackage
