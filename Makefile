@@ -18,7 +18,7 @@ include dv/tb/Makefile.inc
 # unused-def is waived because the macro models cover every platform macro and
 # a build instantiates only some of them.
 lint:
-	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(TOP) -F $(TOP_F) -F dv/macros/macros.f
+	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(TOP) dv/lint/verilator.vlt -F $(TOP_F) -F dv/macros/macros.f
 	slang --top $(TOP) -F $(TOP_F) -F dv/macros/macros.f -Weverything -Wno-unused-def
 	@for dir in $(UNIT_DIRS); do \
 	  if grep -q '^lint:' $$dir/Makefile; then $(MAKE) -C $$dir lint || exit 1; fi; \

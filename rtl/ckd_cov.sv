@@ -72,6 +72,7 @@ module ckd_cov
   sc_t first_sc_q;
   logic [2:0] group_log2_q;
   logic [GroupWidth-1:0] last_group_q;
+  logic [GroupWidth-1:0] request_group;
   logic [MaxAntennas-1:0] antenna_en_q;
   logic [NumLayers-1:0][NumAntennas-1:0] lane_en_q;
   logic [Pairs-1:0] pair_en_q;
@@ -541,7 +542,6 @@ module ckd_cov
       && !pipeline_valid && !final_q && !write_pending_q;
 
   // covariance service
-  logic [GroupWidth-1:0] request_group;
   logic serve_ready;
   logic serve_idle;
 
