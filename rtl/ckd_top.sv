@@ -188,6 +188,15 @@ module ckd_top
 
   assign unit_idle[UnitCmd] = 1'b0;
 
+  // the response readies follow the gate, so a response is never taken by a stopped clock
+  axi_req_t dma_axi_req;
+
+  always_comb begin
+    axi_req_o = dma_axi_req;
+    axi_req_o.r_ready = dma_axi_req.r_ready && clk_en[UnitDma];
+    axi_req_o.b_ready = dma_axi_req.b_ready && clk_en[UnitDma];
+  end
+
   ckd_dma #(
       .Cfg(Cfg),
       .axi_req_t(axi_req_t),
@@ -198,7 +207,7 @@ module ckd_top
       .flush_i          (flush),
       .abort_i          (dma_abort),
       .job_i            (job),
-      .axi_req_o        (axi_req_o),
+      .axi_req_o        (dma_axi_req),
       .axi_rsp_i        (axi_rsp_i),
       .status_o         (dma_status),
       .desc_req_valid_i (desc_req_valid),

@@ -1,0 +1,200 @@
+module fv_dma_read
+  import ckd_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic abort_i,
+
+    input logic      desc_req_valid_i,
+    input desc_req_t desc_req_i,
+    input logic      desc_beat_ready_i,
+
+    input logic        burst_valid_i,
+    input logic [ 0:0] burst_antenna_bit_i,
+    input logic [47:0] burst_addr_i,
+    input logic [ 3:0] burst_len_i,
+
+    input logic       ar_ready_i,
+    input logic       r_valid_i,
+    input logic [1:0] r_id_i,
+    input logic [1:0] r_resp_i,
+    input logic       r_last_i
+);
+
+  // reduced configuration
+  localparam cfg_t CfgFormal = '{
+      NumAntennas: 2,
+      NumLayers: 2,
+      MaxPrbs: 273,
+      AddrWidth: 48,
+      IdWidth: 2,
+      QueueDepth: 16,
+      MaxReads: 4,
+      MaxWrites: 2
+  };
+  localparam int unsigned CountWidth = $clog2(CfgFormal.MaxReads + 1);
+  localparam int unsigned Ids = 4;
+
+  logic burst_ready;
+  logic desc_req_ready;
+  logic desc_beat_valid;
+  desc_beat_t desc_beat;
+  logic beat_valid;
+  logic [1:0] beat_antenna;
+  logic [BeatBits-1:0] beat_data;
+  logic ar_valid;
+  logic [1:0] ar_id;
+  logic [47:0] ar_addr;
+  logic [7:0] ar_len;
+  logic r_ready;
+  logic read_error;
+  logic unexpected;
+  logic [CountWidth-1:0] outstanding;
+  logic idle;
+
+  ckd_dma_read #(
+      .Cfg(CfgFormal)
+  ) u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (abort_i),
+      .desc_req_valid_i (desc_req_valid_i),
+      .desc_req_ready_o (desc_req_ready),
+      .desc_req_i       (desc_req_i),
+      .desc_beat_valid_o(desc_beat_valid),
+      .desc_beat_ready_i(desc_beat_ready_i),
+      .desc_beat_o      (desc_beat),
+      .burst_valid_i    (burst_valid_i),
+      .burst_ready_o    (burst_ready),
+      .burst_antenna_i  ({1'b0, burst_antenna_bit_i}),
+      .burst_addr_i     (burst_addr_i),
+      .burst_len_i      ({4'b0, burst_len_i}),
+      .beat_valid_o     (beat_valid),
+      .beat_antenna_o   (beat_antenna),
+      .beat_data_o      (beat_data),
+      .ar_valid_o       (ar_valid),
+      .ar_ready_i       (ar_ready_i),
+      .ar_id_o          (ar_id),
+      .ar_addr_o        (ar_addr),
+      .ar_len_o         (ar_len),
+      .r_ready_o        (r_ready),
+      .r_valid_i        (r_valid_i),
+      .r_id_i           (r_id_i),
+      .r_data_i         ('0),
+      .r_resp_i         (r_resp_i),
+      .r_last_i         (r_last_i),
+      .read_error_o     (read_error),
+      .unexpected_o     (unexpected),
+      .outstanding_o    (outstanding),
+      .idle_o           (idle)
+  );
+
+  // start in reset
+  logic first_q = 1'b1;
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  // the gather side holds a burst request until it is taken, unless aborting
+  logic burst_wait_q;
+  logic [52:0] burst_held_q;
+  always_ff @(posedge clk_i) begin
+    burst_wait_q <= rst_ni && burst_valid_i && !burst_ready && !abort_i;
+    burst_held_q <= {burst_antenna_bit_i, burst_addr_i, burst_len_i};
+  end
+
+  logic desc_wait_q;
+  desc_req_t desc_held_q;
+  always_ff @(posedge clk_i) begin
+    desc_wait_q <= rst_ni && desc_req_valid_i && !desc_req_ready;
+    desc_held_q <= desc_req_i;
+  end
+
+  // abstract subordinate: any id with a burst outstanding may answer, in any order across
+  // ids, and a response on an id with nothing outstanding is a stray; the count drops at the
+  // dut's response register, one cycle after the bus
+  logic [Ids-1:0][CountWidth:0] accepted_q;
+  logic r_valid_q;
+  logic [1:0] r_id_q;
+  logic r_last_q;
+  logic stray;
+  logic stray_q;
+
+  assign stray = r_valid_q && (accepted_q[r_id_q] == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q <= '0;
+      r_valid_q <= 1'b0;
+      r_id_q <= '0;
+      r_last_q <= 1'b0;
+      stray_q <= 1'b0;
+    end else begin
+      r_valid_q <= r_valid_i;
+      r_id_q <= r_id_i;
+      r_last_q <= r_last_i;
+      stray_q <= stray;
+      for (int unsigned id = 0; id < Ids; id++) begin
+        accepted_q[id] <= accepted_q[id]
+            + (ar_valid && ar_ready_i && (ar_id == 2'(id)) ? 1'b1 : 1'b0)
+            - (r_valid_q && r_last_q && !stray && (r_id_q == 2'(id)) ? 1'b1 : 1'b0);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (first_q) begin
+      start_in_reset : assume (!rst_ni);
+    end
+    if (!first_q) begin
+      reset_held : assume (rst_ni);
+    end
+    if (burst_wait_q) begin
+      burst_request_held :
+      assume (burst_valid_i && ({burst_antenna_bit_i, burst_addr_i, burst_len_i} == burst_held_q));
+    end
+    if (desc_wait_q) begin
+      desc_request_held : assume (desc_req_valid_i && (desc_req_i == desc_held_q));
+    end
+    descriptor_aligned : assume (desc_req_i.addr[7:0] == '0);
+    grid_burst_in_4k :
+    assume (13'(burst_addr_i[11:0]) + 13'(burst_len_i + 5'd1) * 13'd32 <= 13'h1000);
+    grid_burst_aligned : assume (burst_addr_i[4:0] == '0);
+
+    if (rst_ni && !first_q) begin
+      // every burst gets exactly one response: the dut's count follows the subordinate's
+      outstanding_matches :
+      assert (32'(outstanding) == 32'(accepted_q[ReadIdDesc]) + 32'(accepted_q[ReadIdGrid])
+          + (ar_valid ? 32'd1 : 32'd0));
+
+      only_client_ids : assert (accepted_q[ReadIdSeq] == '0 && accepted_q[3] == '0);
+
+      reads_within_limit : assert (outstanding <= CountWidth'(CfgFormal.MaxReads));
+
+      // a response is flagged exactly when nothing is outstanding on its id
+      stray_flagged : assert (unexpected == stray_q);
+
+      grid_beat_delivered :
+      assert (!(r_valid_q && (r_id_q == 2'(ReadIdGrid)) && !stray && !abort_i) || beat_valid);
+
+      descriptor_one_at_a_time :
+      assert (32'(accepted_q[ReadIdDesc]) + ((ar_valid && ar_id == 2'(ReadIdDesc)) ? 32'd1 : 32'd0)
+          <= 32'd1);
+
+      idle_means_quiet : assert (!idle || (accepted_q == '0 && !ar_valid));
+
+      ar_in_4k :
+      assert (!ar_valid || (13'(ar_addr[11:0]) + 13'(ar_len + 9'd1) * 13'd32 <= 13'h1000));
+
+      responses_taken : assert (r_ready);
+
+      // reachability of the cases the proof is about
+      full_cover : cover (outstanding == CountWidth'(CfgFormal.MaxReads));
+      mixed_cover : cover (accepted_q[ReadIdDesc] == 1 && accepted_q[ReadIdGrid] == 2);
+      stray_cover : cover (unexpected && outstanding != '0);
+    end
+  end
+
+  // outputs that the properties do not use
+  logic unused;
+  assign unused = ^{desc_beat_valid, desc_beat, beat_antenna, beat_data, read_error};
+
+endmodule

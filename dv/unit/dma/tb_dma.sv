@@ -1,0 +1,1220 @@
+module tb_dma;
+  import ckd_pkg::*;
+
+  localparam int unsigned AddrWidth = CfgDefault.AddrWidth;
+  localparam int unsigned IdWidth = CfgDefault.IdWidth;
+  localparam longint unsigned GridRegion = 64'h1_0000_0000;
+  localparam longint unsigned LlrRegion = 64'h2_0000_0000;
+  localparam longint unsigned DescRegion = 64'h3_0000_0000;
+  localparam longint unsigned RecordRegion = 64'h4_0000_0000;
+  localparam int unsigned TimeoutCycles = 400000;
+  localparam logic [IdWidth-1:0] StrayId = IdWidth'(3);
+  localparam int RateSkip = 64;
+  localparam int WriteRateSkip = 32;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = !clk;
+
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $display("FAIL: too many errors");
+      $finish;
+    end
+  endfunction
+
+  // dut
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  dma_status_t status;
+  job_t job;
+  logic flush = 1'b0;
+  logic abort = 1'b0;
+  logic idle;
+
+  logic desc_req_valid = 1'b0;
+  logic desc_req_ready;
+  desc_req_t desc_req;
+  logic desc_beat_valid;
+  logic desc_beat_ready = 1'b0;
+  desc_beat_t desc_beat;
+  logic record_valid = 1'b0;
+  logic record_ready;
+  record_req_t record;
+  logic gather_valid = 1'b0;
+  logic gather_ready;
+  gather_cmd_t gather;
+  logic grid_est_valid;
+  logic grid_est_ready = 1'b0;
+  grid_t grid_est;
+  logic grid_data_valid;
+  logic grid_data_ready = 1'b0;
+  grid_t grid_data;
+  logic seq_fill_valid;
+  seq_fill_t seq_fill;
+  logic llr_valid = 1'b0;
+  logic llr_ready;
+  llr_t llr;
+
+  ckd_dma #(
+      .Cfg(CfgDefault),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .flush_i          (flush),
+      .abort_i          (abort),
+      .job_i            (job),
+      .axi_req_o        (axi_req),
+      .axi_rsp_i        (axi_rsp),
+      .status_o         (status),
+      .desc_req_valid_i (desc_req_valid),
+      .desc_req_ready_o (desc_req_ready),
+      .desc_req_i       (desc_req),
+      .desc_beat_valid_o(desc_beat_valid),
+      .desc_beat_ready_i(desc_beat_ready),
+      .desc_beat_o      (desc_beat),
+      .record_valid_i   (record_valid),
+      .record_ready_o   (record_ready),
+      .record_i         (record),
+      .gather_valid_i   (gather_valid),
+      .gather_ready_o   (gather_ready),
+      .gather_i         (gather),
+      .grid_est_valid_o (grid_est_valid),
+      .grid_est_ready_i (grid_est_ready),
+      .grid_est_o       (grid_est),
+      .grid_data_valid_o(grid_data_valid),
+      .grid_data_ready_i(grid_data_ready),
+      .grid_data_o      (grid_data),
+      .seq_fill_valid_o (seq_fill_valid),
+      .seq_fill_ready_i (1'b1),
+      .seq_fill_o       (seq_fill),
+      .llr_valid_i      (llr_valid),
+      .llr_ready_o      (llr_ready),
+      .llr_i            (llr),
+      .idle_o           (idle)
+  );
+
+  // knobs, in percent
+  int ar_ready_rate = 100;
+  int r_valid_rate = 100;
+  int aw_ready_rate = 100;
+  int w_ready_rate = 100;
+  int b_valid_rate = 100;
+  int latency_min = 4;
+  int latency_max = 4;
+  int grid_error_rate = 0;
+  int desc_error_rate = 0;
+  int write_error_rate = 0;
+  int stray_rate = 0;
+  int consumer_ready_rate = 100;
+  int producer_valid_rate = 100;
+  int llr_empty_rate = 5;
+
+  function automatic bit chance(int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  // memory: unwritten bytes come from a hash of the address
+  byte unsigned written_data [longint unsigned];
+  int unsigned  written_count[longint unsigned];
+
+  function automatic logic [31:0] hash_word(longint unsigned word_index);
+    longint unsigned x;
+    x = word_index * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678;
+    x = x ^ (x >> 29);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    x = x ^ (x >> 32);
+    return x[31:0];
+  endfunction
+
+  function automatic byte unsigned memory_byte(longint unsigned address);
+    logic [31:0] word;
+    if (written_data.exists(address)) begin
+      return written_data[address];
+    end
+    word = hash_word(address >> 2);
+    return word[8*(address%4)+:8];
+  endfunction
+
+  function automatic logic [BeatBits-1:0] memory_beat(longint unsigned address);
+    logic [BeatBits-1:0] beat;
+    for (int j = 0; j < BeatBytes; j++) begin
+      beat[8*j+:8] = memory_byte(address + longint'(j));
+    end
+    return beat;
+  endfunction
+
+  function automatic logic [31:0] memory_word(longint unsigned address);
+    logic [31:0] word;
+    for (int j = 0; j < 4; j++) begin
+      word[8*j+:8] = memory_byte(address + longint'(j));
+    end
+    return word;
+  endfunction
+
+  // write regions
+  longint unsigned llr_low[MaxStreams];
+  longint unsigned llr_high[MaxStreams];
+  bit records_in_flight[longint unsigned];
+
+  // counters checked against the dut's pulses
+  int grid_error_beats = 0;
+  int desc_error_beats = 0;
+  int llr_error_bursts = 0;
+  int record_error_bursts = 0;
+  int record_bursts = 0;
+  int strays_sent = 0;
+  int read_error_pulses = 0;
+  int write_error_pulses = 0;
+  int unexpected_pulses = 0;
+  int record_done_pulses = 0;
+  int record_error_pulses = 0;
+  int job_done_pulses = 0;
+
+  // axi subordinate model
+  typedef struct {
+    longint unsigned addr;
+    int len;
+    logic [IdWidth-1:0] id;
+    longint unsigned ready_cycle;
+    bit error;
+  } burst_t;
+
+  typedef struct {
+    logic [BeatBits-1:0] data;
+    logic [BeatBytes-1:0] strb;
+    logic last;
+  } w_beat_t;
+
+  typedef struct {
+    logic [IdWidth-1:0] id;
+    logic [1:0] resp;
+    longint unsigned ready_cycle;
+    bit llr;
+  } b_entry_t;
+
+  burst_t read_queue[4][$];
+  burst_t aw_queue[$];
+  w_beat_t w_queue[$];
+  b_entry_t b_queue[$];
+  int reads_accepted = 0;
+  int reads_completed = 0;
+  int writes_accepted = 0;
+  int writes_completed = 0;
+
+  bit force_b_valid = 0;
+  bit stray_now = 0;
+  bit r_active = 0;
+  bit r_stray = 0;
+  int r_client = 0;
+  int r_beat = 0;
+  bit b_stray = 0;
+
+  function automatic void check_burst(string channel, longint unsigned addr, int len,
+                                      logic [2:0] size, logic [1:0] burst);
+    if (addr % 32 != 0) fail($sformatf("%s burst at %h not beat aligned", channel, addr));
+    if ((addr % 4096) + 32 * (len + 1) > 4096)
+      fail($sformatf("%s burst at %h len %0d crosses 4 KB", channel, addr, len));
+    if (size != 3'd5) fail($sformatf("%s size %0d", channel, size));
+    if (burst != 2'b01) fail($sformatf("%s burst type %0d", channel, burst));
+    if (len > 15) fail($sformatf("%s burst of %0d beats", channel, len + 1));
+  endfunction
+
+  function automatic int latency();
+    return $urandom_range(latency_max, latency_min);
+  endfunction
+
+  function automatic void apply_write(burst_t aw);
+    bit is_record;
+    is_record = records_in_flight.exists(aw.addr);
+    for (int beat = 0; beat <= aw.len; beat++) begin
+      w_beat_t w;
+      w = w_queue.pop_front();
+      if (w.last != (beat == aw.len))
+        fail($sformatf("WLAST %0d on beat %0d of %0d", w.last, beat, aw.len + 1));
+      for (int j = 0; j < BeatBytes; j++) begin
+        longint unsigned address;
+        bit in_region;
+        if (!w.strb[j]) continue;
+        address   = aw.addr + longint'(32 * beat + j);
+        in_region = 0;
+        if (is_record) begin
+          in_region = 1;
+        end else begin
+          for (int s = 0; s < MaxStreams; s++) begin
+            if (address >= llr_low[s] && address < llr_high[s]) in_region = 1;
+          end
+          if (in_region) begin
+            if (written_count.exists(address) && written_count[address] != 0)
+              fail($sformatf("llr byte %h written twice", address));
+            written_count[address] = written_count.exists(address) ? written_count[address] + 1 : 1;
+          end
+        end
+        if (!in_region) fail($sformatf("write outside the job's regions at %h", address));
+        written_data[address] = w.data[8*j+:8];
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_rsp <= '0;
+      foreach (read_queue[i]) read_queue[i].delete();
+      aw_queue.delete();
+      w_queue.delete();
+      b_queue.delete();
+      r_active = 0;
+      r_stray  = 0;
+      b_stray  = 0;
+    end else begin
+      // a stray r and a stray b in one cycle give one pulse
+      stray_now = 0;
+
+      // address handshakes
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        burst_t ar;
+        ar.addr = longint'(axi_req.ar.addr);
+        ar.len = int'(axi_req.ar.len);
+        ar.id = axi_req.ar.id;
+        ar.ready_cycle = cycle + longint'(latency());
+        ar.error = 0;
+        check_burst("AR", ar.addr, ar.len, axi_req.ar.size, axi_req.ar.burst);
+        if (ar.id == IdWidth'(ReadIdGrid)) ar.error = chance(grid_error_rate);
+        else if (ar.id == IdWidth'(ReadIdDesc)) ar.error = chance(desc_error_rate);
+        else fail($sformatf("AR with id %0d", ar.id));
+        if (ar.id == IdWidth'(ReadIdDesc)) begin
+          if (ar.len != 7) fail("descriptor burst not 8 beats");
+          if (desc_addresses.size() == 0) fail("descriptor read without a request");
+          else if (desc_addresses.pop_front() != ar.addr)
+            fail("descriptor read at the wrong address");
+        end
+        read_queue[ar.id].push_back(ar);
+        reads_accepted++;
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        burst_t aw;
+        aw.addr = longint'(axi_req.aw.addr);
+        aw.len = int'(axi_req.aw.len);
+        aw.id = axi_req.aw.id;
+        aw.ready_cycle = 0;
+        aw.error = 0;
+        check_burst("AW", aw.addr, aw.len, axi_req.aw.size, axi_req.aw.burst);
+        if (aw.id != IdWidth'(WriteId)) fail($sformatf("AW with id %0d", aw.id));
+        aw_queue.push_back(aw);
+        writes_accepted++;
+      end
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        w_beat_t w;
+        w.data = axi_req.w.data;
+        w.strb = axi_req.w.strb;
+        w.last = axi_req.w.last;
+        w_queue.push_back(w);
+      end
+      if (!axi_req.r_ready || !axi_req.b_ready) fail("RREADY or BREADY low");
+
+      // bursts whose data is complete are written and answered
+      while (aw_queue.size() > 0 && w_queue.size() > aw_queue[0].len) begin
+        burst_t aw;
+        b_entry_t b;
+        bit is_record;
+        aw = aw_queue.pop_front();
+        is_record = records_in_flight.exists(aw.addr);
+        apply_write(aw);
+        b.id   = aw.id;
+        b.resp = RespOkay;
+        b.llr  = !is_record;
+        if (is_record) begin
+          record_bursts++;
+          if (chance(write_error_rate)) begin
+            b.resp = RespSlvErr;
+            record_error_bursts++;
+          end
+        end else if (chance(write_error_rate)) begin
+          b.resp = RespSlvErr;
+          llr_error_bursts++;
+        end
+        b.ready_cycle = cycle + longint'(latency());
+        b_queue.push_back(b);
+      end
+
+      // read data, in order per id and interleaved between ids at burst boundaries
+      if (axi_rsp.r_valid) begin
+        if (r_stray) begin
+          r_stray = 0;
+        end else if (r_beat == read_queue[r_client][0].len) begin
+          void'(read_queue[r_client].pop_front());
+          r_active = 0;
+          reads_completed++;
+        end else begin
+          r_beat++;
+        end
+      end
+      axi_rsp.r_valid <= 1'b0;
+      if (!r_active && !r_stray) begin
+        int candidates[$];
+        candidates.delete();
+        for (int id = 0; id < 4; id++) begin
+          if (read_queue[id].size() > 0 && read_queue[id][0].ready_cycle <= cycle)
+            candidates.push_back(id);
+        end
+        if (chance(stray_rate)) begin
+          r_stray   = 1;
+          stray_now = 1;
+        end else if (candidates.size() > 0) begin
+          r_client = candidates[$urandom_range(candidates.size()-1)];
+          r_active = 1;
+          r_beat   = 0;
+        end
+      end
+      if (r_stray) begin
+        axi_rsp.r_valid <= 1'b1;
+        axi_rsp.r.id <= StrayId;
+        axi_rsp.r.data <= '0;
+        axi_rsp.r.resp <= RespOkay;
+        axi_rsp.r.last <= 1'b1;
+      end else if (r_active && chance(r_valid_rate)) begin
+        burst_t head;
+        head = read_queue[r_client][0];
+        axi_rsp.r_valid <= 1'b1;
+        axi_rsp.r.id <= head.id;
+        axi_rsp.r.data <= memory_beat(head.addr + longint'(32 * r_beat));
+        axi_rsp.r.resp <= head.error ? RespSlvErr : RespOkay;
+        axi_rsp.r.last <= (r_beat == head.len);
+        if (head.error && head.id == IdWidth'(ReadIdGrid)) grid_error_beats++;
+        if (head.id == IdWidth'(ReadIdDesc)) begin
+          desc_beat_t e;
+          e.data  = memory_beat(head.addr + longint'(32 * r_beat));
+          e.last  = (r_beat == head.len);
+          e.error = head.error;
+          if (head.error) desc_error_beats++;
+          desc_expect.push_back(e);
+        end
+      end
+
+      // write responses in order
+      if (axi_rsp.b_valid) begin
+        if (b_stray) b_stray = 0;
+        else begin
+          void'(b_queue.pop_front());
+          writes_completed++;
+        end
+      end
+      axi_rsp.b_valid <= 1'b0;
+      if (chance(stray_rate) || force_b_valid) begin
+        b_stray   = 1;
+        stray_now = 1;
+        axi_rsp.b_valid <= 1'b1;
+        axi_rsp.b.id <= force_b_valid ? IdWidth'(WriteId) : StrayId;
+        axi_rsp.b.resp <= RespOkay;
+      end else if (b_queue.size() > 0 && b_queue[0].ready_cycle <= cycle && chance(
+              b_valid_rate
+          )) begin
+        axi_rsp.b_valid <= 1'b1;
+        axi_rsp.b.id <= b_queue[0].id;
+        axi_rsp.b.resp <= b_queue[0].resp;
+      end
+
+      if (stray_now) strays_sent++;
+      axi_rsp.ar_ready <= chance(ar_ready_rate);
+      axi_rsp.aw_ready <= chance(aw_ready_rate);
+      axi_rsp.w_ready  <= chance(w_ready_rate);
+    end
+  end
+
+  function automatic bit reads_open();
+    int pending;
+    pending = 0;
+    foreach (read_queue[i]) pending += read_queue[i].size();
+    return pending != 0;
+  endfunction
+
+  function automatic bit writes_open();
+    return (aw_queue.size() + b_queue.size()) != 0;
+  endfunction
+
+  function automatic bit memory_quiet();
+    int pending;
+    pending = aw_queue.size() + w_queue.size() + b_queue.size();
+    foreach (read_queue[i]) pending += read_queue[i].size();
+    return (pending == 0) && !r_active && !r_stray && !b_stray;
+  endfunction
+
+  // status pulses
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (status.read_error) read_error_pulses++;
+      if (status.write_error) write_error_pulses++;
+      if (status.unexpected_response) unexpected_pulses++;
+      if (status.record_done) record_done_pulses++;
+      if (status.record_error) record_error_pulses++;
+      if (status.job_done) begin
+        job_done_pulses++;
+        // the commit point follows every llr write response
+        if (llr_writes_open()) fail("job_done with llr writes still in flight");
+      end
+      if (status.idle != idle) fail("status idle differs from idle_o");
+      if (seq_fill_valid) fail("sequence fill valid");
+    end
+  end
+
+  function automatic bit llr_writes_open();
+    bit open;
+    open = (axi_req.aw_valid && !records_in_flight.exists(longint'(axi_req.aw.addr)));
+    foreach (aw_queue[i]) if (!records_in_flight.exists(aw_queue[i].addr)) open = 1;
+    foreach (b_queue[i]) if (b_queue[i].llr) open = 1;
+    return open;
+  endfunction
+
+  // stream drivers
+  gather_cmd_t gather_queue[$];
+  llr_t llr_queue[$];
+  desc_req_t desc_queue[$];
+  record_req_t record_queue[$];
+
+  bit reset_releasing = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && !reset_releasing) begin
+      gather_valid <= 1'b0;
+      llr_valid <= 1'b0;
+      desc_req_valid <= 1'b0;
+      record_valid <= 1'b0;
+    end else begin
+      if (!gather_valid || gather_ready) begin
+        gather_valid <= 1'b0;
+        if (gather_queue.size() > 0 && chance(producer_valid_rate)) begin
+          gather <= gather_queue.pop_front();
+          gather_valid <= 1'b1;
+        end
+      end
+      if (!llr_valid || llr_ready) begin
+        llr_valid <= 1'b0;
+        if (llr_queue.size() > 0 && chance(producer_valid_rate)) begin
+          llr <= llr_queue.pop_front();
+          llr_valid <= 1'b1;
+        end
+      end
+      if (!desc_req_valid || desc_req_ready) begin
+        desc_req_valid <= 1'b0;
+        if (desc_queue.size() > 0 && chance(producer_valid_rate)) begin
+          desc_req <= desc_queue.pop_front();
+          desc_req_valid <= 1'b1;
+        end
+      end
+      if (!record_valid || record_ready) begin
+        record_valid <= 1'b0;
+        if (record_queue.size() > 0 && chance(50)) begin
+          record <= record_queue[0];
+          records_in_flight[longint'(record_queue[0].addr)] = 1;
+          void'(record_queue.pop_front());
+          record_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // expected streams
+  typedef struct {
+    logic [MaxAntennas-1:0][31:0] re;
+    logic [MaxAntennas-1:0] enabled;
+    sc_t sc;
+    symbol_t symbol;
+    logic second;
+    position_t position;
+    pass_e pass;
+    logic first;
+    logic last;
+    logic last_of_pass;
+    logic last_of_job;
+  } grid_expect_t;
+
+  grid_expect_t grid_expect[$];
+  logic [MaxAntennas-1:0][31:0] lane_last;
+  logic [MaxAntennas-1:0] lane_known = '0;
+  bit checking_grid = 1;
+  int grid_seen = 0;
+  longint unsigned grid_first_cycle = 0;
+  longint unsigned grid_last_cycle = 0;
+  desc_beat_t desc_expect[$];
+  int w_beats = 0;
+  longint unsigned w_first_cycle = 0;
+  longint unsigned w_last_cycle = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grid_est_ready  <= 1'b0;
+      grid_data_ready <= 1'b0;
+      desc_beat_ready <= 1'b0;
+    end else begin
+      grid_t seen;
+      bit taken;
+      taken = 0;
+      if (grid_est_valid && grid_data_valid) fail("grid valid on both ports");
+      if (grid_est_valid && grid_est.pass == PassData) fail("data pass on the estimation port");
+      if (grid_data_valid && grid_data.pass != PassData) fail("estimation pass on the data port");
+      if (grid_est_valid && grid_est_ready) begin
+        seen  = grid_est;
+        taken = 1;
+      end
+      if (grid_data_valid && grid_data_ready) begin
+        seen  = grid_data;
+        taken = 1;
+      end
+      if (taken && checking_grid) begin
+        if (grid_expect.size() == 0) begin
+          fail("grid RE without an expected one");
+        end else begin
+          grid_expect_t e;
+          e = grid_expect.pop_front();
+          // the rate is taken once every lane has had its first burst
+          if (grid_seen == RateSkip) grid_first_cycle = cycle;
+          grid_last_cycle = cycle;
+          grid_seen++;
+          for (int a = 0; a < MaxAntennas; a++) begin
+            logic [31:0] want;
+            want = e.enabled[a] ? e.re[a] : lane_last[a];
+            if ((e.enabled[a] || lane_known[a]) && seen.re[a] != want)
+              fail($sformatf(
+                   "grid sc %0d symbol %0d antenna %0d: %h, expected %h",
+                   e.sc,
+                   e.symbol,
+                   a,
+                   seen.re[a],
+                   want
+                   ));
+          end
+          if (seen.sc != e.sc || seen.symbol != e.symbol || seen.second != e.second ||
+              seen.position != e.position || seen.pass != e.pass || seen.first != e.first ||
+              seen.last != e.last || seen.last_of_pass != e.last_of_pass ||
+              seen.last_of_job != e.last_of_job)
+            fail($sformatf(
+                 "grid tags sc %0d/%0d symbol %0d/%0d second %0d/%0d first %0d/%0d last %0d/%0d lop %0d/%0d loj %0d/%0d",
+                 seen.sc,
+                 e.sc,
+                 seen.symbol,
+                 e.symbol,
+                 seen.second,
+                 e.second,
+                 seen.first,
+                 e.first,
+                 seen.last,
+                 e.last,
+                 seen.last_of_pass,
+                 e.last_of_pass,
+                 seen.last_of_job,
+                 e.last_of_job
+                 ));
+          lane_last  = seen.re;
+          lane_known = lane_known | e.enabled;
+        end
+      end else if (taken) begin
+        lane_last = seen.re;
+      end
+      grid_est_ready  <= chance(consumer_ready_rate);
+      grid_data_ready <= chance(consumer_ready_rate);
+
+      if (desc_beat_valid && desc_beat_ready) begin
+        if (desc_expect.size() == 0) fail("descriptor beat without a request");
+        else begin
+          desc_beat_t e;
+          e = desc_expect.pop_front();
+          if (desc_beat != e)
+            fail($sformatf(
+                 "descriptor beat: last %0d/%0d error %0d/%0d data match %0d",
+                 desc_beat.last,
+                 e.last,
+                 desc_beat.error,
+                 e.error,
+                 desc_beat.data == e.data
+                 ));
+        end
+      end
+      desc_beat_ready <= chance(consumer_ready_rate);
+
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        // the first bursts of a stream are shorter, so the rate is taken after them
+        if (w_beats == WriteRateSkip) w_first_cycle = cycle;
+        w_last_cycle = cycle;
+        w_beats++;
+      end
+    end
+  end
+
+  // job setup
+  typedef struct {
+    int antennas_mask;
+    int prb_start;
+    int prb_count;
+    longint unsigned grid_base[MaxAntennas];
+    longint unsigned stride;
+    int layers_mask;
+    int layer_stream[MaxLayers];
+    int stream_qm[MaxStreams];
+    longint unsigned llr_base[MaxStreams];
+  } job_plan_t;
+
+  byte unsigned stream_expect[MaxStreams][$];
+
+  function automatic int pick_qm();
+    int table_qm[5] = '{1, 2, 4, 6, 8};
+    return table_qm[$urandom_range(4)];
+  endfunction
+
+  function automatic job_plan_t random_plan(bit packed_rows);
+    job_plan_t plan;
+    plan.antennas_mask = $urandom_range(15, 1);
+    if ($urandom_range(2) == 0) begin
+      plan.prb_count = 273;
+    end else begin
+      plan.prb_count = $urandom_range(273, 1);
+    end
+    plan.prb_start = $urandom_range(273 - plan.prb_count);
+    plan.stride = packed_rows ? 64'd13104 : 64'd13104 + 4 * longint'($urandom_range(600));
+    for (int a = 0; a < MaxAntennas; a++) begin
+      plan.grid_base[a] = GridRegion + longint'(a) * 64'h0100_0000 +
+          32 * longint'($urandom_range(5000)) + 4 * longint'($urandom_range(7));
+    end
+    plan.layers_mask = $urandom_range(15, 1);
+    for (int s = 0; s < MaxStreams; s++) begin
+      plan.stream_qm[s] = pick_qm();
+      plan.llr_base[s] = LlrRegion + longint'(s) * 64'h0100_0000 +
+          32 * longint'($urandom_range(20000));
+    end
+    for (int k = 0; k < MaxLayers; k++) plan.layer_stream[k] = $urandom_range(3);
+    return plan;
+  endfunction
+
+  function automatic job_t job_from_plan(job_plan_t plan);
+    job_t j;
+    j = '0;
+    j.prb_start = prb_t'(plan.prb_start);
+    j.prb_count = prb_t'(plan.prb_count);
+    j.antenna_enable = plan.antennas_mask[MaxAntennas-1:0];
+    j.layer_enable = plan.layers_mask[MaxLayers-1:0];
+    for (int a = 0; a < MaxAntennas; a++) j.grid_base[a] = plan.grid_base[a];
+    j.symbol_stride = plan.stride[31:0];
+    for (int k = 0; k < MaxLayers; k++) begin
+      j.layer[k].stream = 2'(plan.layer_stream[k]);
+      j.layer[k].qm = 4'(plan.stream_qm[plan.layer_stream[k]]);
+      if (plan.layers_mask[k]) j.stream_enable[plan.layer_stream[k]] = 1'b1;
+    end
+    for (int s = 0; s < MaxStreams; s++) j.llr_base[s] = plan.llr_base[s];
+    return j;
+  endfunction
+
+  // gather commands of one job with their expected REs
+  function automatic void plan_gathers(job_plan_t plan, int commands);
+    int total;
+    int sc0;
+    total = 12 * plan.prb_count;
+    sc0   = 12 * plan.prb_start;
+    for (int c = 0; c < commands; c++) begin
+      gather_cmd_t g;
+      int first_index;
+      g.pair = $urandom_range(1);
+      g.symbol = symbol_t'($urandom_range(g.pair ? 12 : 13));
+      g.pass = pass_e'($urandom_range(2));
+      g.position = position_t'($urandom_range(3));
+      g.last_of_pass = $urandom_range(1);
+      g.last_of_job = (c == commands - 1);
+      gather_queue.push_back(g);
+      first_index = grid_expect.size();
+      for (int offset = 0; offset < total; offset += (g.pair ? 24 : total)) begin
+        int length;
+        length = g.pair ? ((total - offset) < 24 ? (total - offset) : 24) : total;
+        for (int half = 0; half <= int'(g.pair); half++) begin
+          for (int i = 0; i < length; i++) begin
+            grid_expect_t e;
+            int sc;
+            int symbol;
+            sc = sc0 + offset + i;
+            symbol = int'(g.symbol) + half;
+            e.enabled = plan.antennas_mask[MaxAntennas-1:0];
+            for (int a = 0; a < MaxAntennas; a++) begin
+              e.re[a] = memory_word(
+                  plan.grid_base[a] + longint'(symbol) * plan.stride + 4 * longint'(sc));
+            end
+            e.sc = sc_t'(sc);
+            e.symbol = symbol_t'(symbol);
+            e.second = half[0];
+            e.position = g.position;
+            e.pass = g.pass;
+            e.first = 0;
+            e.last = 0;
+            e.last_of_pass = 0;
+            e.last_of_job = 0;
+            grid_expect.push_back(e);
+          end
+        end
+      end
+      grid_expect[first_index].first = 1;
+      grid_expect[$].last = 1;
+      grid_expect[$].last_of_pass = g.last_of_pass;
+      grid_expect[$].last_of_job = g.last_of_job;
+    end
+  endfunction
+
+  // llr transfers of one job with each stream's expected image
+  function automatic void plan_llrs(job_plan_t plan, int transfers, bit last_has_data);
+    for (int s = 0; s < MaxStreams; s++) stream_expect[s].delete();
+    for (int t = 0; t < transfers; t++) begin
+      llr_t l;
+      for (int k = 0; k < MaxLayers; k++) begin
+        for (int b = 0; b < MaxQm; b++) l.llr[k][b] = 8'($urandom());
+      end
+      l.last_of_job = (t == transfers - 1);
+      l.data = l.last_of_job ? last_has_data : (chance(llr_empty_rate) ? 1'b0 : 1'b1);
+      llr_queue.push_back(l);
+      if (l.data) begin
+        for (int s = 0; s < MaxStreams; s++) begin
+          for (int k = 0; k < MaxLayers; k++) begin
+            if (plan.layers_mask[k] && plan.layer_stream[k] == s) begin
+              for (int b = 0; b < plan.stream_qm[s]; b++) stream_expect[s].push_back(l.llr[k][b]);
+            end
+          end
+        end
+      end
+    end
+    for (int s = 0; s < MaxStreams; s++) begin
+      llr_low[s]  = plan.llr_base[s];
+      llr_high[s] = plan.llr_base[s] + longint'(stream_expect[s].size());
+    end
+  endfunction
+
+  function automatic void check_llr_images(bit complete);
+    for (int s = 0; s < MaxStreams; s++) begin
+      for (int i = 0; i < stream_expect[s].size(); i++) begin
+        longint unsigned address;
+        address = llr_low[s] + longint'(i);
+        if (!written_count.exists(address) || written_count[address] == 0) begin
+          if (complete) begin
+            fail($sformatf("stream %0d byte %0d never written", s, i));
+            return;
+          end
+        end else if (written_data[address] != stream_expect[s][i]) begin
+          fail($sformatf(
+               "stream %0d byte %0d: %h, expected %h",
+               s,
+               i,
+               written_data[address],
+               stream_expect[s][i]
+               ));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void clear_llr_regions();
+    for (int s = 0; s < MaxStreams; s++) begin
+      for (longint unsigned address = llr_low[s]; address < llr_high[s]; address++) begin
+        written_count.delete(address);
+        written_data.delete(address);
+      end
+      llr_low[s]  = 0;
+      llr_high[s] = 0;
+    end
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_until_idle(string what);
+    int waited;
+    waited = 0;
+    while (!(idle && memory_quiet() && gather_queue.size() == 0 && llr_queue.size() == 0 &&
+             desc_queue.size() == 0 && record_queue.size() == 0 && !gather_valid &&
+             !llr_valid && !desc_req_valid && !record_valid)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("%s: timed out waiting for idle", what));
+        return;
+      end
+    end
+  endtask
+
+  task automatic pulse_flush();
+    @(posedge clk);
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+  endtask
+
+  // one whole job: gathers and llr writes run side by side
+  task automatic run_job(job_plan_t plan, int commands, int transfers, string name);
+    int start_pulses;
+    int waited;
+    @(posedge clk);
+    job <= job_from_plan(plan);
+    @(posedge clk);
+    plan_gathers(plan, commands);
+    plan_llrs(plan, transfers, $urandom_range(1));
+    start_pulses = job_done_pulses;
+    waited = 0;
+    while (grid_expect.size() != 0 || job_done_pulses == start_pulses) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf(
+             "%s: timed out, %0d REs left, job_done %0d",
+             name,
+             grid_expect.size(),
+             job_done_pulses - start_pulses
+             ));
+        return;
+      end
+    end
+    check_llr_images(1);
+    wait_until_idle(name);
+    if (job_done_pulses != start_pulses + 1)
+      fail($sformatf("%s: job_done pulsed %0d times", name, job_done_pulses - start_pulses));
+    pulse_flush();
+    clear_llr_regions();
+    $display("%s: %0d antennas mask %b, PRBs %0d+%0d, layers %b, done at cycle %0d", name,
+             $countones(plan.antennas_mask), plan.antennas_mask[3:0], plan.prb_start,
+             plan.prb_count, plan.layers_mask[3:0], cycle);
+  endtask
+
+  task automatic descriptor_and_records(int count);
+    for (int i = 0; i < count; i++) begin
+      desc_req_t   d;
+      record_req_t r;
+      d.addr = DescRegion + 256 * longint'($urandom_range(4000));
+      desc_queue.push_back(d);
+      r.addr = RecordRegion + 64 * longint'($urandom_range(4000));
+      for (int w = 0; w < RecordBits / 32; w++) r.data[32*w+:32] = $urandom();
+      record_queue.push_back(r);
+    end
+  endtask
+
+  // requested descriptor addresses, in order
+  longint unsigned desc_addresses[$];
+  always @(posedge clk) begin
+    if (rst_n && desc_req_valid && desc_req_ready)
+      desc_addresses.push_back(longint'(desc_req.addr));
+  end
+
+  // record contents once their response is back
+  record_req_t records_sent[$];
+  always @(posedge clk) begin
+    if (rst_n && record_valid && record_ready) records_sent.push_back(record);
+  end
+
+  task automatic check_records();
+    while (records_sent.size() > 0) begin
+      record_req_t r;
+      r = records_sent.pop_front();
+      for (int j = 0; j < RecordBytes; j++) begin
+        if (memory_byte(longint'(r.addr) + longint'(j)) != r.data[8*j+:8]) begin
+          fail($sformatf("record at %h byte %0d wrong", r.addr, j));
+          break;
+        end
+      end
+      records_in_flight.delete(longint'(r.addr));
+    end
+  endtask
+
+  // abort with bursts in flight, then a clean job on the same unit
+  task automatic run_aborted_job(job_plan_t plan, int delay, string name);
+    int waited;
+    @(posedge clk);
+    job <= job_from_plan(plan);
+    @(posedge clk);
+    plan_gathers(plan, 4);
+    plan_llrs(plan, 3000, 1);
+    wait_cycles(delay);
+    waited = 0;
+    while (!reads_open() || !writes_open()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("%s: never had reads and writes in flight", name));
+        break;
+      end
+    end
+    abort <= 1'b1;
+    checking_grid = 0;
+    // a lane that no job enables again keeps a value the bench never saw
+    lane_known = '0;
+    wait_cycles($urandom_range(40, 5));
+    // commands and data still arriving are accepted and dropped
+    gather_queue.delete();
+    llr_queue.delete();
+    waited = 0;
+    while (!(idle && memory_quiet() && !gather_valid && !llr_valid)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("%s: drain timed out", name));
+        break;
+      end
+    end
+    if (reads_accepted != reads_completed) fail($sformatf("%s: idle with reads open", name));
+    if (writes_accepted != writes_completed) fail($sformatf("%s: idle with writes open", name));
+    check_llr_images(0);
+    pulse_flush();
+    abort <= 1'b0;
+    grid_expect.delete();
+    checking_grid = 1;
+    clear_llr_regions();
+    $display("%s: aborted after %0d cycles, drained at cycle %0d", name, delay, cycle);
+  endtask
+
+  // rate with no backpressure
+  task automatic measure_rates(string name);
+    job_plan_t plan;
+    int commands;
+    real grid_rate;
+    real write_rate;
+    plan = random_plan(1);
+    plan.antennas_mask = 15;
+    plan.prb_start = 0;
+    plan.prb_count = 273;
+    plan.layers_mask = 15;
+    for (int k = 0; k < MaxLayers; k++) plan.layer_stream[k] = 1;
+    plan.stream_qm[1] = 8;
+    @(posedge clk);
+    job <= job_from_plan(plan);
+    @(posedge clk);
+    grid_seen = 0;
+    commands  = 4;
+    plan_gathers(plan, commands);
+    w_beats = 0;
+    llr_empty_rate = 0;
+    plan_llrs(plan, 4000, 1);
+    llr_empty_rate = 5;
+    while (grid_expect.size() != 0 || job_done_pulses == 0 || llr_queue.size() != 0) begin
+      @(posedge clk);
+      if (cycle > TimeoutCycles * 4) begin
+        fail("rate job timed out");
+        break;
+      end
+    end
+    grid_rate  = real'(grid_seen - RateSkip) / real'(grid_last_cycle - grid_first_cycle + 1);
+    write_rate = real'(w_beats - WriteRateSkip) / real'(w_last_cycle - w_first_cycle + 1);
+    $display(
+        "%s: grid %0d REs in %0d cycles (%f per cycle), %0d W beats in %0d cycles (%f per cycle)",
+        name, grid_seen - RateSkip, grid_last_cycle - grid_first_cycle + 1, grid_rate,
+        w_beats - WriteRateSkip, w_last_cycle - w_first_cycle + 1, write_rate);
+    if (grid_seen - RateSkip != int'(grid_last_cycle - grid_first_cycle + 1))
+      fail($sformatf("grid rate %f below one RE position per cycle", grid_rate));
+    if (w_beats - WriteRateSkip != int'(w_last_cycle - w_first_cycle + 1))
+      fail($sformatf("write rate %f below one beat per cycle", write_rate));
+    check_llr_images(1);
+    wait_until_idle(name);
+    pulse_flush();
+    clear_llr_regions();
+  endtask
+
+  // reset in mid-traffic, the memory model with it, then traffic from the first cycle
+  task automatic run_reset_mid_job(job_plan_t plan, int delay, string name);
+    desc_req_t d;
+    @(posedge clk);
+    job <= job_from_plan(plan);
+    @(posedge clk);
+    plan_gathers(plan, 3);
+    plan_llrs(plan, 2000, 1);
+    descriptor_and_records(2);
+    wait_cycles(delay);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    gather_queue.delete();
+    llr_queue.delete();
+    desc_queue.delete();
+    record_queue.delete();
+    grid_expect.delete();
+    desc_expect.delete();
+    desc_addresses.delete();
+    records_sent.delete();
+    records_in_flight.delete();
+    lane_known = '0;
+    clear_llr_regions();
+    wait_cycles(3);
+    if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid) fail("AXI valid in reset");
+    if (!idle) fail("not idle in reset");
+    d.addr = DescRegion + 256 * longint'($urandom_range(4000));
+    // set up between edges, so the drivers act on the edge that releases the reset
+    @(negedge clk);
+    desc_queue.push_back(d);
+    reset_releasing = 1;
+    producer_valid_rate = 100;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    reset_releasing = 0;
+    producer_valid_rate = 80;
+    if (!(desc_req_valid && desc_req_ready))
+      fail($sformatf(
+           "request in the first cycle after reset not taken: valid %0d ready %0d",
+           desc_req_valid,
+           desc_req_ready
+           ));
+    wait_until_idle(name);
+    if (desc_expect.size() != 0) fail("descriptor after reset missing");
+    $display("%s: reset after %0d cycles, first-cycle request served at cycle %0d", name, delay,
+             cycle);
+  endtask
+
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_dma: seed %0d", seed);
+    job = '0;
+    for (int s = 0; s < MaxStreams; s++) begin
+      llr_low[s]  = 0;
+      llr_high[s] = 0;
+    end
+    #1 rst_n = 1'b0;
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(3);
+
+    // rate first, with no backpressure and fixed latency
+    latency_min = 20;
+    latency_max = 20;
+    measure_rates("rate");
+
+    // descriptor fetches and records under backpressure
+    ar_ready_rate = 60;
+    r_valid_rate = 70;
+    aw_ready_rate = 60;
+    w_ready_rate = 70;
+    b_valid_rate = 60;
+    latency_min = 1;
+    latency_max = 60;
+    consumer_ready_rate = 70;
+    producer_valid_rate = 80;
+    descriptor_and_records(6);
+    wait_until_idle("descriptors");
+    check_records();
+    if (desc_expect.size() != 0) fail("descriptor beats missing");
+    $display("descriptors and records: done at cycle %0d", cycle);
+
+    // random jobs with traffic on every client
+    for (int n = 0; n < 8; n++) begin
+      job_plan_t plan;
+      plan = random_plan(n % 2 == 0);
+      if (n == 0) plan.antennas_mask = 1;
+      if (n == 1) plan.antennas_mask = 15;
+      descriptor_and_records(2);
+      run_job(plan, $urandom_range(5, 2), $urandom_range(1500, 20), $sformatf("job %0d", n));
+      check_records();
+    end
+
+    // every word offset within a beat, four antennas at a time
+    for (int n = 0; n < 2; n++) begin
+      job_plan_t plan;
+      plan = random_plan(1);
+      plan.antennas_mask = 15;
+      for (int a = 0; a < MaxAntennas; a++) begin
+        plan.grid_base[a] = GridRegion + longint'(a) * 64'h0100_0000 +
+            32 * longint'($urandom_range(5000)) + 4 * longint'(4 * n + a);
+      end
+      run_job(plan, 3, 200, $sformatf("word offsets %0d to %0d", 4 * n, 4 * n + 3));
+    end
+
+    // a job with no llr bytes at all
+    begin
+      job_plan_t plan;
+      plan = random_plan(1);
+      plan.prb_count = 1;
+      plan.prb_start = 272;
+      run_job(plan, 2, 1, "single PRB at the carrier edge, one empty llr transfer");
+    end
+
+    // aborts with bursts in flight, each followed by a clean job
+    for (int n = 0; n < 3; n++) begin
+      job_plan_t plan;
+      plan = random_plan(1);
+      run_aborted_job(plan, $urandom_range(600, 30), $sformatf("abort %0d", n));
+      plan = random_plan(0);
+      run_job(plan, 3, 500, $sformatf("after abort %0d", n));
+    end
+
+    // reset in mid-traffic, each followed by a clean job
+    for (int n = 0; n < 2; n++) begin
+      job_plan_t plan;
+      plan = random_plan(1);
+      run_reset_mid_job(plan, $urandom_range(800, 50), $sformatf("reset %0d", n));
+      plan = random_plan(0);
+      run_job(plan, 3, 500, $sformatf("after reset %0d", n));
+    end
+
+    // error responses, each reported once
+    begin
+      job_plan_t plan;
+      grid_error_rate  = 30;
+      desc_error_rate  = 50;
+      write_error_rate = 50;
+      descriptor_and_records(8);
+      plan = random_plan(1);
+      // four layers of 256QAM give dozens of llr bursts to hit with errors
+      plan.layers_mask = 15;
+      for (int k = 0; k < MaxStreams; k++) plan.stream_qm[k] = 8;
+      run_job(plan, 3, 800, "errors");
+      check_records();
+      grid_error_rate  = 0;
+      desc_error_rate  = 0;
+      write_error_rate = 0;
+    end
+
+    // stray responses on ids with nothing outstanding
+    begin
+      job_plan_t plan;
+      stray_rate = 2;
+      plan = random_plan(0);
+      run_job(plan, 2, 300, "stray responses");
+      stray_rate = 0;
+      wait_until_idle("strays");
+    end
+
+    // a write response while nothing at all is outstanding
+    wait_until_idle("quiet");
+    force_b_valid <= 1'b1;
+    @(posedge clk);
+    force_b_valid <= 1'b0;
+    wait_cycles(4);
+
+    // pulse totals
+    wait_cycles(10);
+    if (read_error_pulses != grid_error_beats)
+      fail($sformatf("read_error pulses %0d, error beats %0d", read_error_pulses, grid_error_beats
+           ));
+    if (write_error_pulses != llr_error_bursts)
+      fail($sformatf(
+           "write_error pulses %0d, llr error bursts %0d", write_error_pulses, llr_error_bursts));
+    if (record_done_pulses != record_bursts)
+      fail($sformatf("record_done pulses %0d, records %0d", record_done_pulses, record_bursts));
+    if (record_error_pulses != record_error_bursts)
+      fail($sformatf(
+           "record_error pulses %0d, record errors %0d", record_error_pulses, record_error_bursts));
+    if (unexpected_pulses != strays_sent)
+      fail($sformatf("unexpected pulses %0d, strays %0d", unexpected_pulses, strays_sent));
+    if (desc_expect.size() != 0) fail("descriptor beats missing");
+    if (grid_error_beats == 0 || llr_error_bursts == 0 || record_error_bursts == 0 ||
+        desc_error_beats == 0 || strays_sent == 0)
+      fail("an error case was never exercised");
+    $display(
+        "pulses: read_error %0d, write_error %0d, record_done %0d, record_error %0d, unexpected %0d",
+        read_error_pulses, write_error_pulses, record_done_pulses, record_error_pulses,
+        unexpected_pulses);
+
+    if (errors == 0) $display("PASS: tb_dma seed %0d", seed);
+    else $display("FAIL: tb_dma seed %0d, %0d errors", seed, errors);
+    $finish;
+  end
+
+endmodule

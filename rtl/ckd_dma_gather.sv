@@ -1,0 +1,682 @@
+module ckd_dma_gather
+  import ckd_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter int unsigned BufferBeats = 64,
+    parameter int unsigned BurstBeats = 16,
+    localparam int unsigned AddrWidth = Cfg.AddrWidth,
+    localparam int unsigned AntennaWidth = $clog2(MaxAntennas),
+    localparam int unsigned LenWidth = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic abort_i,
+    // only this unit's own job fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic        gather_valid_i,
+    output logic        gather_ready_o,
+    input  gather_cmd_t gather_i,
+
+    // bursts towards the read channel, len in beats minus one
+    output logic                    burst_valid_o,
+    input  logic                    burst_ready_i,
+    output logic [AntennaWidth-1:0] burst_antenna_o,
+    output logic [   AddrWidth-1:0] burst_addr_o,
+    output logic [    LenWidth-1:0] burst_len_o,
+
+    input logic                    beat_valid_i,
+    input logic [AntennaWidth-1:0] beat_antenna_i,
+    input logic [    BeatBits-1:0] beat_data_i,
+
+    output logic  grid_valid_o,
+    input  logic  grid_ready_i,
+    output grid_t grid_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned NumAntennas = Cfg.NumAntennas;
+  localparam int unsigned BeatAddrWidth = AddrWidth - 5;
+  localparam int unsigned RowWidth = 36;
+  localparam int unsigned SpanWidth = 10;
+  localparam int unsigned WordWidth = 3;
+  localparam int unsigned WordsPerBeat = BeatBits / 32;
+  localparam int unsigned BurstWidth = $clog2(BurstBeats);
+  localparam int unsigned BufferPointerWidth = $clog2(BufferBeats);
+  localparam int unsigned BufferCountWidth = $clog2(BufferBeats + 1);
+  localparam int unsigned LaneDepth = 3;
+  localparam int unsigned LaneCountWidth = $clog2(LaneDepth + 1);
+  localparam int unsigned SpanDepth = 4;
+  localparam int unsigned SegmentDepth = 32;
+  localparam int unsigned ChunkSubcarriers = ChunkPrbs * SubcarriersPerPrb;
+
+  typedef logic [AddrWidth-1:0] address_t;
+  typedef logic [RowWidth-1:0] row_t;
+
+  typedef struct packed {
+    sc_t sc_first;
+    sc_t last_index;
+    symbol_t symbol;
+    logic second;
+    position_t position;
+    pass_e pass;
+    logic first;
+    logic last;
+    logic last_of_pass;
+    logic last_of_job;
+  } segment_info_t;
+
+  typedef struct packed {
+    segment_info_t info;
+    logic [MaxAntennas-1:0][WordWidth-1:0] word_offset;
+  } segment_t;
+
+  typedef struct packed {
+    logic [BeatAddrWidth-1:0] beat;
+    logic [SpanWidth-1:0] beats;
+  } span_t;
+
+  logic clear;
+  assign clear = flush_i || abort_i;
+
+  // job constants
+  logic [MaxAntennas-1:0] antenna_enable_q;
+  sc_t sc_begin_q;
+  sc_t sc_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      antenna_enable_q <= '0;
+      sc_begin_q <= '0;
+      sc_total_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < MaxAntennas; a++) begin
+        antenna_enable_q[a] <= job_i.antenna_enable[a] && (a < NumAntennas);
+      end
+      sc_begin_q <= (ScWidth'(job_i.prb_start) << 3) + (ScWidth'(job_i.prb_start) << 2);
+      sc_total_q <= (ScWidth'(job_i.prb_count) << 3) + (ScWidth'(job_i.prb_count) << 2);
+    end
+  end
+
+  // symbol times stride in two steps
+  function automatic row_t partial(logic [1:0] bits, logic [31:0] stride);
+    row_t term0;
+    row_t term1;
+    term0 = bits[0] ? row_t'(stride) : '0;
+    term1 = bits[1] ? row_t'(stride) << 1 : '0;
+    return term0 + term1;
+  endfunction
+
+  // command stages
+  logic a_valid_q;
+  gather_cmd_t a_cmd_q;
+  row_t [1:0] a_low_q;
+  row_t [1:0] a_high_q;
+  logic a_ready;
+
+  logic b_valid_q;
+  gather_cmd_t b_cmd_q;
+  row_t [1:0] b_row_q;
+  logic b_ready;
+
+  logic c_valid_q;
+  gather_cmd_t c_cmd_q;
+  row_t [1:0] c_row_q;
+  sc_t c_sc_q;
+  sc_t c_left_q;
+  logic c_first_q;
+  logic c_second_q;
+  logic c_load;
+
+  symbol_t next_symbol;
+  assign next_symbol = gather_i.symbol + 1'b1;
+
+  assign gather_ready_o = abort_i || a_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else if (clear) begin
+      a_valid_q <= 1'b0;
+    end else if (a_ready) begin
+      a_valid_q <= gather_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_ready && gather_valid_i) begin
+      a_cmd_q <= gather_i;
+      a_low_q[0] <= partial(gather_i.symbol[1:0], job_i.symbol_stride);
+      a_high_q[0] <= partial(gather_i.symbol[3:2], job_i.symbol_stride) << 2;
+      a_low_q[1] <= partial(next_symbol[1:0], job_i.symbol_stride);
+      a_high_q[1] <= partial(next_symbol[3:2], job_i.symbol_stride) << 2;
+    end
+  end
+
+  assign a_ready = !a_valid_q || b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else if (clear) begin
+      b_valid_q <= 1'b0;
+    end else if (b_ready) begin
+      b_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_ready && a_valid_q) begin
+      b_cmd_q <= a_cmd_q;
+      b_row_q[0] <= a_low_q[0] + a_high_q[0];
+      b_row_q[1] <= a_low_q[1] + a_high_q[1];
+    end
+  end
+
+  // segment iterator: a pair alternates the two symbols chunk by chunk
+  logic d_valid_q;
+  segment_info_t d_info_q;
+  row_t d_offset_q;
+  logic d_free;
+  logic emit;
+
+  sc_t segment_length;
+  logic final_segment;
+  segment_info_t emit_info;
+  row_t emit_offset;
+
+  assign segment_length = (c_cmd_q.pair && (c_left_q > sc_t'(ChunkSubcarriers))) ?
+      sc_t'(ChunkSubcarriers) : c_left_q;
+  assign final_segment = !c_cmd_q.pair || (c_second_q && (c_left_q <= sc_t'(ChunkSubcarriers)));
+  assign emit = c_valid_q && d_free;
+  assign c_load = b_valid_q && (!c_valid_q || (emit && final_segment));
+  assign b_ready = !b_valid_q || c_load;
+
+  always_comb begin
+    emit_info = '0;
+    emit_info.sc_first = c_sc_q;
+    emit_info.last_index = segment_length - 1'b1;
+    emit_info.symbol = c_cmd_q.symbol + symbol_t'(c_second_q);
+    emit_info.second = c_second_q;
+    emit_info.position = c_cmd_q.position;
+    emit_info.pass = c_cmd_q.pass;
+    emit_info.first = c_first_q && !c_second_q;
+    emit_info.last = final_segment;
+    emit_info.last_of_pass = c_cmd_q.last_of_pass;
+    emit_info.last_of_job = c_cmd_q.last_of_job;
+    emit_offset = c_row_q[c_second_q] + (row_t'(c_sc_q) << 2);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      c_sc_q <= '0;
+      c_left_q <= '0;
+      c_first_q <= 1'b0;
+      c_second_q <= 1'b0;
+    end else if (clear) begin
+      c_valid_q <= 1'b0;
+      c_sc_q <= '0;
+      c_left_q <= '0;
+      c_first_q <= 1'b0;
+      c_second_q <= 1'b0;
+    end else if (c_load) begin
+      c_valid_q <= 1'b1;
+      c_sc_q <= sc_begin_q;
+      c_left_q <= sc_total_q;
+      c_first_q <= 1'b1;
+      c_second_q <= 1'b0;
+    end else if (emit) begin
+      if (final_segment) begin
+        c_valid_q <= 1'b0;
+      end else if (!c_second_q) begin
+        c_second_q <= 1'b1;
+      end else begin
+        c_second_q <= 1'b0;
+        c_first_q <= 1'b0;
+        c_sc_q <= c_sc_q + sc_t'(ChunkSubcarriers);
+        c_left_q <= c_left_q - sc_t'(ChunkSubcarriers);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_load) begin
+      c_cmd_q <= b_cmd_q;
+      c_row_q <= b_row_q;
+    end
+  end
+
+  // byte offset, then one start address per antenna
+  logic e_valid_q;
+  segment_info_t e_info_q;
+  address_t [MaxAntennas-1:0] e_start_q;
+  logic e_free;
+  logic push;
+  logic segment_ready;
+  logic [MaxAntennas-1:0] span_ready;
+  logic [MaxAntennas-1:0] span_push;
+  span_t [MaxAntennas-1:0] span_in;
+  segment_t segment_in;
+
+  assign d_free = !d_valid_q || e_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_valid_q <= 1'b0;
+    end else if (clear) begin
+      d_valid_q <= 1'b0;
+    end else if (d_free) begin
+      d_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      d_info_q   <= emit_info;
+      d_offset_q <= emit_offset;
+    end
+  end
+
+  assign e_free = !e_valid_q || push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_valid_q <= 1'b0;
+    end else if (clear) begin
+      e_valid_q <= 1'b0;
+    end else if (e_free) begin
+      e_valid_q <= d_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e_free && d_valid_q) begin
+      e_info_q <= d_info_q;
+      for (int unsigned a = 0; a < MaxAntennas; a++) begin
+        e_start_q[a] <= job_i.grid_base[a][AddrWidth-1:0] + address_t'(d_offset_q);
+      end
+    end
+  end
+
+  // spans and segments
+  always_comb begin
+    segment_in.info = e_info_q;
+    for (int unsigned a = 0; a < MaxAntennas; a++) begin
+      logic [SpanWidth+4:0] span_end;
+      span_end = (SpanWidth + 5)'(e_start_q[a][4:0]) + ((SpanWidth + 5)'(e_info_q.last_index) << 2)
+          + (SpanWidth + 5)'(3'd3);
+      span_in[a].beat = e_start_q[a][AddrWidth-1:5];
+      span_in[a].beats = SpanWidth'(span_end >> 5) + 1'b1;
+      segment_in.word_offset[a] = e_start_q[a][4:2];
+    end
+  end
+
+  assign push = e_valid_q && segment_ready && (&(span_ready | ~antenna_enable_q));
+
+  for (genvar a = 0; a < MaxAntennas; a++) begin : g_span_push
+    assign span_push[a] = push && antenna_enable_q[a];
+  end
+
+  // burst generation per antenna
+  logic [MaxAntennas-1:0] span_valid;
+  span_t [MaxAntennas-1:0] span_out;
+  logic [MaxAntennas-1:0] span_pop;
+  logic [MaxAntennas-1:0][BeatAddrWidth-1:0] cursor_q;
+  logic [MaxAntennas-1:0][SpanWidth-1:0] left_q;
+  logic [MaxAntennas-1:0][BufferCountWidth-1:0] reserved_q;
+  logic [MaxAntennas-1:0][BurstWidth:0] burst_beats;
+  logic [MaxAntennas-1:0] eligible;
+  logic [MaxAntennas-1:0] grant;
+  logic [MaxAntennas-1:0] buffer_read;
+  logic [AntennaWidth-1:0] last_grant_q;
+  logic [AntennaWidth-1:0] grant_index;
+  logic grant_any;
+  logic burst_free;
+  logic burst_valid_q;
+  logic [AntennaWidth-1:0] burst_antenna_q;
+  address_t burst_addr_q;
+  logic [LenWidth-1:0] burst_len_q;
+
+  logic [MaxAntennas-1:0][$clog2(SpanDepth+1)-1:0] span_count;
+  logic [MaxAntennas-1:0] lane_push_ready;
+  logic [$clog2(SegmentDepth+1)-1:0] segment_count;
+
+  for (genvar a = 0; a < MaxAntennas; a++) begin : g_burst
+    logic [BurstWidth:0] to_boundary;
+
+    ckd_fifo #(
+        .T(span_t),
+        .Depth(SpanDepth)
+    ) u_spans (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (clear),
+        .in_valid_i (span_push[a]),
+        .in_ready_o (span_ready[a]),
+        .in_i       (span_in[a]),
+        .out_valid_o(span_valid[a]),
+        .out_ready_i(span_pop[a]),
+        .out_o      (span_out[a]),
+        .count_o    (span_count[a])
+    );
+
+    assign span_pop[a] = span_valid[a] && (left_q[a] == '0);
+    assign to_boundary = (BurstWidth + 1)'(BurstBeats) -
+        (BurstWidth + 1)'(cursor_q[a][BurstWidth-1:0]);
+    assign burst_beats[a] = (SpanWidth'(to_boundary) < left_q[a]) ? to_boundary :
+        (BurstWidth + 1)'(left_q[a]);
+    assign eligible[a] = (left_q[a] != '0) &&
+        ((BufferCountWidth + 1)'(reserved_q[a]) + (BufferCountWidth + 1)'(burst_beats[a]) <=
+         (BufferCountWidth + 1)'(BufferBeats));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cursor_q <= '0;
+      left_q <= '0;
+      reserved_q <= '0;
+    end else if (clear) begin
+      cursor_q <= '0;
+      left_q <= '0;
+      reserved_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < MaxAntennas; a++) begin
+        if (span_pop[a]) begin
+          cursor_q[a] <= span_out[a].beat;
+          left_q[a]   <= span_out[a].beats;
+        end else if (grant[a]) begin
+          // every burst but a span's last ends on a burst boundary, and the cursor is
+          // reloaded after the last one, so the next boundary is always right
+          cursor_q[a] <= {cursor_q[a][BeatAddrWidth-1:BurstWidth] + 1'b1, BurstWidth'(0)};
+          left_q[a]   <= left_q[a] - SpanWidth'(burst_beats[a]);
+        end
+        reserved_q[a] <= reserved_q[a] + (grant[a] ? BufferCountWidth'(burst_beats[a]) : '0)
+            - BufferCountWidth'(buffer_read[a]);
+      end
+    end
+  end
+
+  // round robin from the antenna after the last grant
+  always_comb begin
+    grant_any   = 1'b0;
+    grant_index = '0;
+    for (int unsigned step = 1; step <= MaxAntennas; step++) begin
+      logic [AntennaWidth-1:0] candidate;
+      candidate = last_grant_q + AntennaWidth'(step);
+      if (!grant_any && eligible[candidate]) begin
+        grant_any   = 1'b1;
+        grant_index = candidate;
+      end
+    end
+  end
+
+  assign burst_free = !burst_valid_q || burst_ready_i;
+
+  for (genvar a = 0; a < MaxAntennas; a++) begin : g_grant
+    assign grant[a] = burst_free && grant_any && !clear &&
+        (grant_index == AntennaWidth'(unsigned'(a)));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_valid_q <= 1'b0;
+      burst_antenna_q <= '0;
+      burst_addr_q <= '0;
+      burst_len_q <= '0;
+      last_grant_q <= '0;
+    end else if (clear) begin
+      burst_valid_q <= 1'b0;
+    end else if (burst_free) begin
+      burst_valid_q <= grant_any;
+      if (grant_any) begin
+        burst_antenna_q <= grant_index;
+        burst_addr_q <= {cursor_q[grant_index], 5'b0};
+        burst_len_q <= LenWidth'(burst_beats[grant_index]) - 1'b1;
+        last_grant_q <= grant_index;
+      end
+    end
+  end
+
+  assign burst_valid_o = burst_valid_q;
+  assign burst_antenna_o = burst_antenna_q;
+  assign burst_addr_o = burst_addr_q;
+  assign burst_len_o = burst_len_q;
+
+  // read buffers and lane queues
+  logic [MaxAntennas-1:0] lane_valid;
+  logic [MaxAntennas-1:0] lane_pop;
+  logic [MaxAntennas-1:0][BeatBits-1:0] lane_beat;
+  logic [MaxAntennas-1:0][LaneCountWidth-1:0] lane_count;
+  logic [MaxAntennas-1:0] read_pending_q;
+  logic [MaxAntennas-1:0] buffer_write;
+  logic [MaxAntennas-1:0][BufferCountWidth-1:0] stored_q;
+  logic [MaxAntennas-1:0][BufferPointerWidth-1:0] write_pointer_q;
+  logic [MaxAntennas-1:0][BufferPointerWidth-1:0] read_pointer_q;
+  logic [MaxAntennas-1:0][BeatBits-1:0] buffer_rdata;
+
+  for (genvar a = 0; a < MaxAntennas; a++) begin : g_buffer_control
+    if (a < NumAntennas) begin : g_built
+      assign buffer_write[a] = beat_valid_i && !clear &&
+          (beat_antenna_i == AntennaWidth'(unsigned'(a)));
+      assign buffer_read[a] = (stored_q[a] != '0) && !clear &&
+          ((LaneCountWidth + 1)'(lane_count[a]) + (LaneCountWidth + 1)'(read_pending_q[a]) <
+           (LaneCountWidth + 1)'(LaneDepth));
+    end else begin : g_absent
+      assign buffer_write[a] = 1'b0;
+      assign buffer_read[a]  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
+      stored_q <= '0;
+      read_pending_q <= '0;
+    end else if (clear) begin
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
+      stored_q <= '0;
+      read_pending_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < MaxAntennas; a++) begin
+        if (buffer_write[a]) begin
+          write_pointer_q[a] <= write_pointer_q[a] + 1'b1;
+        end
+        if (buffer_read[a]) begin
+          read_pointer_q[a] <= read_pointer_q[a] + 1'b1;
+        end
+        stored_q[a] <= stored_q[a] + BufferCountWidth'(buffer_write[a])
+            - BufferCountWidth'(buffer_read[a]);
+      end
+      read_pending_q <= buffer_read;
+    end
+  end
+
+  for (genvar a = 0; a < MaxAntennas; a++) begin : g_buffer
+    if (a < NumAntennas) begin : g_built
+      ckd_ram_1r1w #(
+          .Words(BufferBeats),
+          .Width(BeatBits)
+      ) u_buffer (
+          .clk_i    (clk_i),
+          .wr_en_i  (buffer_write[a]),
+          .wr_addr_i(write_pointer_q[a]),
+          .wr_data_i(beat_data_i),
+          .rd_en_i  (buffer_read[a]),
+          .rd_addr_i(read_pointer_q[a]),
+          .rd_data_o(buffer_rdata[a])
+      );
+
+      ckd_fifo #(
+          .T(logic [BeatBits-1:0]),
+          .Depth(LaneDepth)
+      ) u_lane (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (clear),
+          .in_valid_i (read_pending_q[a]),
+          .in_ready_o (lane_push_ready[a]),
+          .in_i       (buffer_rdata[a]),
+          .out_valid_o(lane_valid[a]),
+          .out_ready_i(lane_pop[a]),
+          .out_o      (lane_beat[a]),
+          .count_o    (lane_count[a])
+      );
+    end else begin : g_absent
+      assign buffer_rdata[a] = '0;
+      assign lane_valid[a] = 1'b0;
+      assign lane_beat[a] = '0;
+      assign lane_count[a] = '0;
+      assign lane_push_ready[a] = 1'b0;
+    end
+  end
+
+  // realignment and output
+  logic segment_valid;
+  segment_t segment_out;
+  logic segment_pop;
+  sc_t index_q;
+  logic [MaxAntennas-1:0][WordWidth-1:0] word_q;
+  logic [MaxAntennas-1:0][WordWidth-1:0] word;
+  logic lanes_ready;
+  logic out_free;
+  logic advance;
+  logic segment_end;
+  logic out_valid_q;
+  grid_t out_q;
+
+  ckd_fifo #(
+      .T(segment_t),
+      .Depth(SegmentDepth)
+  ) u_segments (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear),
+      .in_valid_i (push),
+      .in_ready_o (segment_ready),
+      .in_i       (segment_in),
+      .out_valid_o(segment_valid),
+      .out_ready_i(segment_pop),
+      .out_o      (segment_out),
+      .count_o    (segment_count)
+  );
+
+  assign lanes_ready = &(lane_valid | ~antenna_enable_q);
+  assign out_free = !out_valid_q || grid_ready_i;
+  assign advance = segment_valid && lanes_ready && out_free && !clear;
+  assign segment_end = (index_q == segment_out.info.last_index);
+  assign segment_pop = advance && segment_end;
+
+  for (genvar a = 0; a < MaxAntennas; a++) begin : g_word
+    assign word[a] = (index_q == '0) ? segment_out.word_offset[a] : word_q[a];
+    assign lane_pop[a] = advance && antenna_enable_q[a] &&
+        ((word[a] == WordWidth'(WordsPerBeat - 1)) || segment_end);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+      word_q <= '0;
+      out_valid_q <= 1'b0;
+    end else if (clear) begin
+      index_q <= '0;
+      word_q <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (advance) begin
+        index_q <= segment_end ? '0 : index_q + 1'b1;
+        for (int unsigned a = 0; a < MaxAntennas; a++) begin
+          word_q[a] <= word[a] + 1'b1;
+        end
+      end
+      if (out_free) begin
+        out_valid_q <= advance;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int unsigned a = 0; a < MaxAntennas; a++) begin
+        if (antenna_enable_q[a]) begin
+          out_q.re[a] <= lane_beat[a][{word[a], 5'b0}+:32];
+        end
+      end
+      out_q.sc <= segment_out.info.sc_first + index_q;
+      out_q.symbol <= segment_out.info.symbol;
+      out_q.second <= segment_out.info.second;
+      out_q.position <= segment_out.info.position;
+      out_q.pass <= segment_out.info.pass;
+      out_q.first <= segment_out.info.first && (index_q == '0);
+      out_q.last <= segment_out.info.last && segment_end;
+      out_q.last_of_pass <= segment_out.info.last && segment_end && segment_out.info.last_of_pass;
+      out_q.last_of_job <= segment_out.info.last && segment_end && segment_out.info.last_of_job;
+    end
+  end
+
+  assign grid_valid_o = out_valid_q;
+  assign grid_o = out_q;
+
+  assign idle_o = !a_valid_q && !b_valid_q && !c_valid_q && !d_valid_q && !e_valid_q &&
+      (segment_count == '0) && (span_count == '0) && (left_q == '0) && !burst_valid_q &&
+      (reserved_q == '0) && !(|lane_valid) && !(|read_pending_q) && !out_valid_q;
+
+`ifndef SYNTHESIS
+  grid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+    grid_valid_o && !grid_ready_i |=> grid_valid_o && $stable(
+      grid_o
+  ))
+  else $error("ckd_dma_gather: grid output changed while stalled");
+
+  burst_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+    burst_valid_o && !burst_ready_i |=> burst_valid_o &&
+        $stable(
+      {burst_antenna_o, burst_addr_o, burst_len_o}
+  ))
+  else $error("ckd_dma_gather: burst request changed while stalled");
+
+  burst_no_4k_crossing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_valid_o |-> ({1'b0, burst_addr_o[11:0]} + (({5'b0, burst_len_o} + 13'd1) << 5)
+        <= 13'h1000))
+  else $error("ckd_dma_gather: burst crosses a 4 KB boundary");
+
+  for (genvar a = 0; a < MaxAntennas; a++) begin : g_checks
+    reserved_within_buffer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reserved_q[a] <= BufferCountWidth'(BufferBeats))
+    else $error("ckd_dma_gather: antenna %0d reserved past its buffer", a);
+
+    stored_within_reserved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stored_q[a] <= reserved_q[a])
+    else $error("ckd_dma_gather: antenna %0d holds beats it never asked for", a);
+
+    beat_expected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_i && !clear && (beat_antenna_i == AntennaWidth'(unsigned'(a))) |->
+          (stored_q[a] < reserved_q[a]))
+    else $error("ckd_dma_gather: beat for antenna %0d without a reservation", a);
+
+    lane_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_pending_q[a] |-> lane_push_ready[a])
+    else $error("ckd_dma_gather: lane %0d queue overflow", a);
+  end
+
+  command_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    gather_valid_i && !gather_ready_o |=> gather_valid_i && $stable(
+      gather_i
+  ))
+  else $error("ckd_dma_gather: gather command changed while stalled");
+`endif
+
+endmodule
