@@ -1,0 +1,282 @@
+// model cases, included in tb_top
+
+case_config active_case;
+int unsigned max_job_cycles = 0;
+llr_line_t expected_llr[$];
+
+function automatic bit load_llr(string folder);
+  int file;
+  string line;
+  int line_number = 0;
+  string path = {folder, "/expect_llr.hex"};
+  expected_llr.delete();
+  file = $fopen(path, "r");
+  if (file == 0) begin
+    fail($sformatf("cannot open %s", path));
+    return 0;
+  end
+  while ($fgets(
+      line, file
+  ) > 0) begin
+    llr_line_t entry;
+    line_number++;
+    if (is_blank(line)) continue;
+    if ($sscanf(
+            line, "%h %h %h", entry.addr, entry.mask, entry.data
+        ) != 3 || entry.addr % BeatBytes != 0) begin
+      fail($sformatf("%s:%0d unparsable: %s", path, line_number, line));
+      $fclose(file);
+      return 0;
+    end
+    expected_llr.push_back(entry);
+  end
+  $fclose(file);
+  return 1;
+endfunction
+
+task automatic prepare_case(string folder, output bit ok);
+
+  ok = 0;
+  if (folder == "") begin
+    fail("no +CASE folder given");
+    return;
+  end
+  active_case = new(folder);
+  if (!active_case.load()) return;
+  if (!mem.load_hex({folder, "/mem.hex"})) return;
+  if (!load_llr(folder)) return;
+  if (!pilots.load(folder)) return;
+  if (active_case.jobs >= 2 ** active_case.dring_log2) begin
+    fail($sformatf(
+         "%0d jobs do not fit a ring of %0d", active_case.jobs, 2 ** active_case.dring_log2));
+    return;
+  end
+  ok = 1;
+endtask
+
+task automatic start_case();
+
+  mem.clear_tracking();
+  foreach (active_case.regions[r]) mem.regions.push_back(active_case.regions[r]);
+  mem.check_writes = 1;
+  foreach (active_case.records[j])
+    mem.job_may_touch[j] = active_case.records[j].status == StatusOk ||
+        active_case.records[j].status == StatusBusError;
+  foreach (active_case.coefs[i])
+    reg_write(coef_addr(
+              active_case.coefs[i].bank, active_case.coefs[i].set, active_case.coefs[i].tap),
+              32'(active_case.coefs[i].value));
+  setup_rings(active_case.dring_base, active_case.dring_log2, active_case.cring_base,
+              active_case.cring_log2);
+  reg_write(RegSlotReady, 32'(active_case.slot_ready));
+  reg_write(RegCounterCtrl, 32'h1);
+  enable();
+  submit(active_case.jobs);
+endtask
+
+task automatic check_case_records();
+  logic [31:0] causes = 0;
+  for (int j = 0; j < active_case.jobs && j < records.size(); j++) begin
+    desc_t desc = get_desc(j % fw_dring_size);
+    causes |= causes_of(desc, active_case.records[j].status);
+    record_check::from_model(j, records[j], active_case.records[j], desc, j % fw_dring_size);
+    if (max_job_cycles > 0 && records[j].job_cycles > max_job_cycles)
+      fail($sformatf("job %0d took %0d cycles, above %0d", j, records[j].job_cycles, max_job_cycles
+           ));
+    note($sformatf(
+         "job %0d: %s in %0d cycles", j, status_name(records[j].status), records[j].job_cycles));
+  end
+  check_irq_causes(causes);
+endtask
+
+task automatic check_pilots();
+
+  if (pilots.index != pilots.expected.size())
+    fail($sformatf("%0d pilot transfers, expected %0d", pilots.index, pilots.expected.size()));
+endtask
+
+task automatic read_counters(output longint unsigned gated_cycles);
+
+  logic [31:0] value;
+  string line = "counters:";
+  gated_cycles = 0;
+  for (int u = 0; u < NumUnits; u++) begin
+    reg_read(counter_addr(u), value);
+    line = {line, $sformatf(" %0d", value)};
+    if (u != int'(UnitCmd)) gated_cycles += longint'(value);
+  end
+  note(line);
+endtask
+
+task automatic finish_case(output longint unsigned gated_cycles);
+
+  collect_records(active_case.jobs, int'(budget));
+  wait_idle();
+  read_counters(gated_cycles);
+  check_case_records();
+  mem.image.check_llr(expected_llr);
+  check_pilots();
+endtask
+
+task automatic test_case();
+
+  bit ok;
+  longint unsigned gated_cycles;
+  prepare_case(case_folder, ok);
+  if (!ok) return;
+  start_case();
+  finish_case(gated_cycles);
+endtask
+
+// a coefficient write while the queue is empty, then the jobs that use it
+task automatic test_coef_job();
+  bit ok;
+  longint unsigned gated_cycles;
+  prepare_case(case_folder, ok);
+  if (!ok) return;
+  if (active_case.coefs.size() == 0) begin
+    fail($sformatf("%s has no coefficient lines", case_folder));
+    return;
+  end
+  foreach (active_case.coefs[i])
+    reg_write(coef_addr(
+              active_case.coefs[i].bank, active_case.coefs[i].set, active_case.coefs[i].tap),
+              ~32'(active_case.coefs[i].value));
+  start_case();
+  finish_case(gated_cycles);
+endtask
+
+// a reset in mid-traffic, then the same jobs must match their solo run
+task automatic test_reset_solo();
+  bit ok;
+  longint unsigned gated_cycles;
+  prepare_case(case_folder, ok);
+  if (!ok) return;
+  start_case();
+  wait_grid_reads(longint'($urandom_range(40, 2)), 50000);
+  wait_cycles($urandom_range(50, 0));
+  note($sformatf("reset with %0d transactions outstanding", mem.outstanding()));
+  apply_reset(3);
+  wait_cycles(5);
+  pilots.index = 0;
+  start_case();
+  finish_case(gated_cycles);
+endtask
+
+// light load against the full-band case, from the unit counters
+task automatic test_light_load();
+  bit ok;
+  longint unsigned full_cycles;
+  longint unsigned light_cycles;
+  real ratio;
+  prepare_case(case_folder, ok);
+  if (!ok) return;
+  start_case();
+  finish_case(full_cycles);
+  reg_write(RegCtrl, 32'h0);
+  wait_idle();
+  mem.image.beats.delete();
+  prepare_case(case_folder2, ok);
+  if (!ok) return;
+  start_case();
+  finish_case(light_cycles);
+  if (full_cycles == 0) begin
+    fail("no enabled unit-cycles in the full-band case");
+    return;
+  end
+  ratio = real'(light_cycles) / real'(full_cycles);
+  note($sformatf(
+       "light load uses %0d of %0d enabled unit-cycles, ratio %0.4f",
+       light_cycles,
+       full_cycles,
+       ratio
+       ));
+  if (ratio >= 0.15) fail($sformatf("light-load ratio %0.4f is not below 0.15", ratio));
+endtask
+
+task automatic wait_llr_written(longint unsigned bytes);
+  longint unsigned start = cycle;
+  while (mem.llr_bytes_written < bytes) begin
+    @(posedge clk);
+    if (cycle - start > budget) begin
+      fail($sformatf("%0d of %0d LLR bytes written", mem.llr_bytes_written, bytes));
+      return;
+    end
+  end
+endtask
+
+// aborts just before the commit of a job and at or after it
+task automatic test_abort_commit();
+  bit ok;
+  longint unsigned total = 0;
+  longint unsigned gated_cycles;
+  logic [31:0] data;
+  prepare_case(case_folder, ok);
+  if (!ok) return;
+  if (active_case.jobs != 1 || active_case.records[0].status != StatusOk) begin
+    fail($sformatf("%s must hold exactly one job that completes OK", case_folder));
+    return;
+  end
+  foreach (active_case.records[0].bytes[s]) total += active_case.records[0].bytes[s];
+
+  // every LLR beat written but the last write response held, so the job has not committed
+  start_case();
+  wait_llr_written(total);
+  mem.hold_writes = 1;
+  wait_cycles(40);
+  if (mem.outstanding() == 0) fail("no write response held back before the commit");
+  reg_write(RegAbort, 32'd0);
+  wait_cycles(20);
+  mem.hold_writes = 0;
+  collect_records(1);
+  if (records.size() > 0 && records[0].status != StatusAborted)
+    fail($sformatf("abort before the commit ended as %s", status_name(records[0].status)));
+  reg_read(RegStatus, data);
+  if (data[StatusAbortLateBit] || data[StatusAbortMissBit])
+    fail($sformatf("abort before the commit set STATUS %h", data));
+  reg_write(RegCtrl, 32'h0);
+  wait_idle();
+
+  // every write response back and the record held off, so the job has committed
+  pilots.index = 0;
+  start_case();
+  wait_llr_written(total);
+  mem.ready_percent = 0;
+  while (mem.outstanding() != 0) @(posedge clk);
+  wait_cycles(20);
+  if (mem.record_count != 0) fail("the record was written while the write channel was closed");
+  reg_write(RegAbort, 32'd0);
+  reg_read(RegStatus, data);
+  if (!data[StatusAbortLateBit] || data[StatusAbortMissBit])
+    fail($sformatf("abort after the commit left STATUS %h", data));
+  mem.ready_percent = 70;
+  finish_case(gated_cycles);
+endtask
+
+// enable cleared while the first job runs: it finishes, the queue is dropped and refetched
+task automatic test_disable_running();
+  bit ok;
+  longint unsigned gated_cycles;
+  logic [31:0] data;
+  prepare_case(case_folder, ok);
+  if (!ok) return;
+  if (active_case.jobs < 2 || active_case.records[0].status != StatusOk) begin
+    fail($sformatf("%s needs two jobs or more, the first completing OK", case_folder));
+    return;
+  end
+  start_case();
+  wait_grid_reads(1, int'(budget));
+  wait_cycles(100);
+  reg_read(RegDringCons, data);
+  if (int'(data) != active_case.jobs)
+    fail($sformatf("DRING_CONS %0d before the disable, expected %0d", data, active_case.jobs));
+  reg_write(RegCtrl, 32'h0);
+  wait_idle(int'(budget));
+  service();
+  if (records.size() != 1)
+    fail($sformatf("%0d records after the disable, expected 1", records.size()));
+  reg_expect(RegDringCons, 32'd1, '1, "DRING_CONS rewound by the disable");
+  reg_expect(RegCringProd, 32'd1, '1, "CRING_PROD after the disable");
+  reg_write(RegCtrl, 32'h1);
+  finish_case(gated_cycles);
+endtask

@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+"""Run the top-level testbench tests on fixed seeds and summarise the results."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import subprocess
+import sys
+
+DIRECTED = [
+    ("reset_access", [1, 2]),
+    ("reg_reset", [1]),
+    ("reg_access", [1, 2]),
+    ("invalid_desc", [1, 2]),
+    ("ring_wrap", [1, 2]),
+    ("queue_full", [1]),
+    ("slot_ready", [1]),
+    ("cring_full", [1]),
+    ("abort_queued", [1]),
+    ("abort_running", [1, 2]),
+    ("abort_miss", [1]),
+    ("abort_bus_error", [1]),
+    ("read_error", [1]),
+    ("fatal_fetch", [1, 2]),
+    ("fatal_record", [1]),
+    ("disable", [1]),
+    ("unexpected", [1]),
+    ("reset_traffic", [1, 2]),
+    ("coef_busy", [1]),
+    ("gates_idle", [1]),
+]
+
+# tests built on model cases: name, test, case, second case
+CASE_TESTS = [
+    ("reset_solo", "reset_solo", "cp_qpsk_type_a", None),
+    ("coef_job", "coef_job", "cp_qpsk_type_a", None),
+    ("light_load", "light_load", "full_band_uc1", "light_qpsk_24prb"),
+    ("abort_commit", "abort_commit", "cp_qpsk_type_a", None),
+    ("disable_running", "disable_running", "back_to_back", None),
+]
+
+# cycle limits per job from the use cases, checked against the record's job_cycles
+JOB_CYCLE_LIMITS = {"full_band_uc1": 90_000}
+
+CASE_SEED = 1
+CYCLES_PER_JOB = 150_000
+BASE_CYCLES = 50_000
+
+
+def read_known(path):
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) != 2:
+            sys.exit(f"{path}:{number}: a known failure needs a test name and a reason")
+        known[parts[0]] = parts[1]
+    return known
+
+
+def case_jobs(folder):
+    config = folder / "config.txt"
+    if not config.exists():
+        return None
+    match = re.search(r"^jobs (\d+)$", config.read_text(), re.MULTILINE)
+    return int(match.group(1)) if match else None
+
+
+def run_one(binary, log_dir, name, args, timeout):
+    log = log_dir / f"{name}.log"
+    command = [str(binary), "+verilator+rand+reset+2"] + args
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
+        output = result.stdout + result.stderr
+    except subprocess.TimeoutExpired as error:
+        output = (error.stdout or b"").decode(errors="replace") if isinstance(error.stdout, bytes) \
+            else (error.stdout or "")
+        log.write_text(output)
+        return False, f"timeout after {timeout} s"
+    log.write_text(output)
+    passed = re.search(r"^RESULT \S+ PASS$", output, re.MULTILINE) is not None
+    if passed and result.returncode == 0:
+        return True, ""
+    reason = "no result line, crash or assertion"
+    errors = re.findall(r"ERROR (.*)", output)
+    if "watchdog" in output:
+        reason = "watchdog"
+    elif errors:
+        reason = errors[0]
+    elif re.search(r"Assertion failed|%Error", output):
+        reason = re.search(r".*(Assertion failed|%Error).*", output).group(0).strip()
+    return False, reason[:160]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--bin", type=pathlib.Path, required=True)
+    parser.add_argument("--cases", type=pathlib.Path, required=True)
+    parser.add_argument("--known", type=pathlib.Path, required=True)
+    parser.add_argument("--logs", type=pathlib.Path, required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    options = parser.parse_args()
+
+    known = read_known(options.known)
+    options.logs.mkdir(parents=True, exist_ok=True)
+    runs = []
+    broken = []
+
+    for test, seeds in DIRECTED:
+        for seed in seeds:
+            runs.append((f"{test}.{seed}", [f"+TEST={test}", f"+SEED={seed}",
+                                            f"+verilator+seed+{seed}"]))
+
+    folders = sorted(p for p in options.cases.iterdir() if p.is_dir()) \
+        if options.cases.is_dir() else []
+    if not folders:
+        broken.append((f"cases", f"no case folders under {options.cases}"))
+    for folder in folders:
+        jobs = case_jobs(folder)
+        if jobs is None:
+            broken.append((f"case_{folder.name}", "config.txt missing or without a job count"))
+            continue
+        budget = BASE_CYCLES + CYCLES_PER_JOB * jobs
+        args = ["+TEST=case", f"+CASE={folder}", f"+SEED={CASE_SEED}",
+                f"+verilator+seed+{CASE_SEED}", f"+BUDGET={budget}"]
+        if folder.name in JOB_CYCLE_LIMITS:
+            args.append(f"+MAX_JOB_CYCLES={JOB_CYCLE_LIMITS[folder.name]}")
+        runs.append((f"case_{folder.name}", args))
+    for name, test, first, second in CASE_TESTS:
+        args = ["+TEST=" + test, f"+CASE={options.cases / first}", f"+SEED={CASE_SEED}",
+                f"+verilator+seed+{CASE_SEED}"]
+        jobs = case_jobs(options.cases / first) or 1
+        if second:
+            args.append(f"+CASE2={options.cases / second}")
+            jobs += case_jobs(options.cases / second) or 1
+        args.append(f"+BUDGET={BASE_CYCLES + 2 * CYCLES_PER_JOB * jobs}")
+        runs.append((name, args))
+
+    if options.only:
+        runs = [r for r in runs if re.search(options.only, r[0])]
+        broken = [b for b in broken if re.search(options.only, b[0])]
+
+    if not options.bin.exists():
+        sys.exit(f"{options.bin} missing; build it with make tb-build")
+
+    passed = failed = known_failed = 0
+    for name, reason in broken:
+        print(f"FAIL  {name}: {reason}")
+        failed += 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_one, options.bin, options.logs, name, args, options.timeout)
+                   for name, args in runs]
+        for (name, _), future in zip(runs, futures):
+            ok, reason = future.result()
+            base = name.split(".")[0]
+            listed = name in known or base in known
+            if ok:
+                passed += 1
+                print(f"PASS  {name}" + ("  (listed as known failing)" if listed else ""))
+            elif listed:
+                known_failed += 1
+                print(f"KNOWN {name}: {reason}")
+            else:
+                failed += 1
+                print(f"FAIL  {name}: {reason}")
+    print(f"{known_failed} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
