@@ -1,0 +1,533 @@
+module ckd_cmd_regs
+  import ckd_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgDefault,
+    parameter type lite_req_t = ckd_pkg::lite_req_t,
+    parameter type lite_rsp_t = ckd_pkg::lite_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  lite_req_t lite_req_i,
+    output lite_rsp_t lite_rsp_o,
+    output logic      irq_o,
+
+    output logic               enable_o,
+    output logic               fatal_o,
+    output logic        [15:0] slot_ready_o,
+    output logic               abort_valid_o,
+    output ring_index_t        abort_index_o,
+
+    output addr_t       dring_base_o,
+    output ring_index_t dring_mask_o,
+    output ring_index_t dring_prod_o,
+    output logic        dring_reset_o,
+    input  ring_index_t dring_cons_i,
+    output addr_t       cring_base_o,
+    output ring_index_t cring_mask_o,
+    output ring_index_t cring_cons_o,
+    output logic        cring_reset_o,
+    input  ring_index_t cring_prod_i,
+
+    input logic                        idle_i,
+    input logic [StatusQueueWidth-1:0] queue_count_i,
+    input logic                        fatal_set_i,
+    input logic                        abort_miss_set_i,
+    input logic                        abort_late_set_i,
+    input logic                        unexpected_set_i,
+    input logic                        job_done_set_i,
+    input logic                        slot_done_set_i,
+    input logic                        job_error_set_i,
+
+    input  logic                      coef_lock_i,
+    input  logic                      coef_lock_bank_i,
+    output coef_bank_t [FirBanks-1:0] coef_o,
+
+    input logic [NumUnits-1:0] clk_en_i
+);
+
+  localparam int unsigned DataWidth = 32;
+  localparam int unsigned Log2Width = 4;
+  localparam int unsigned CounterWidth = 32;
+  localparam int unsigned DringBaseLsb = DringBaseAlignBits;
+  localparam int unsigned CringBaseLsb = CringBaseAlignBits;
+  localparam int unsigned WordLsb = 2;
+  localparam int unsigned CoefWordsPerSet = CoefSetStride / 4;
+  localparam int unsigned CoefWindowBits = $clog2(FirBanks * CoefBankStride);
+  localparam int unsigned CounterWindowBits = 6;
+  localparam int unsigned CoefTapBits = $clog2(CoefWordsPerSet);
+  localparam int unsigned CoefSetBits = $clog2(FirSets);
+  localparam int unsigned CoefBankBits = $clog2(FirBanks);
+  localparam int unsigned CoefTapLsb = WordLsb;
+  localparam int unsigned CoefSetLsb = CoefTapLsb + CoefTapBits;
+  localparam int unsigned CoefBankLsb = CoefSetLsb + CoefSetBits;
+  localparam int unsigned CounterIndexBits = 4;
+
+  if (unsigned'($clog2(Cfg.QueueDepth + 1)) > StatusQueueWidth) begin : g_queue_width_check
+    $error("STATUS.QUEUE is too narrow for the queue depth");
+  end
+
+  typedef logic [DataWidth-1:0] word_t;
+  typedef logic [CounterWidth-1:0] counter_t;
+
+  // register offset kinds
+  typedef enum logic [4:0] {
+    KindNone,
+    KindId,
+    KindCtrl,
+    KindStatus,
+    KindIrqStatus,
+    KindIrqEnable,
+    KindAbort,
+    KindSlotReady,
+    KindDringBaseLo,
+    KindDringBaseHi,
+    KindDringLog2,
+    KindDringProd,
+    KindDringCons,
+    KindCringBaseLo,
+    KindCringBaseHi,
+    KindCringLog2,
+    KindCringProd,
+    KindCringCons,
+    KindCounterCtrl,
+    KindCounter,
+    KindCoef
+  } kind_e;
+
+  function automatic kind_e offset_kind(input logic [RegAddrWidth-1:WordLsb] word_address);
+    reg_addr_t word_offset;
+    word_offset = {word_address, WordLsb'(0)};
+    if (word_offset[RegAddrWidth-1:CoefWindowBits] ==
+        RegCoefBase[RegAddrWidth-1:CoefWindowBits]) begin
+      return KindCoef;
+    end
+    if (word_offset[RegAddrWidth-1:CounterWindowBits] ==
+        RegCounterBase[RegAddrWidth-1:CounterWindowBits] &&
+        word_offset[CounterWindowBits-1:WordLsb] < CounterIndexBits'(NumUnits)) begin
+      return KindCounter;
+    end
+    case (word_offset)
+      RegId: return KindId;
+      RegCtrl: return KindCtrl;
+      RegStatus: return KindStatus;
+      RegIrqStatus: return KindIrqStatus;
+      RegIrqEnable: return KindIrqEnable;
+      RegAbort: return KindAbort;
+      RegSlotReady: return KindSlotReady;
+      RegDringBaseLo: return KindDringBaseLo;
+      RegDringBaseHi: return KindDringBaseHi;
+      RegDringLog2: return KindDringLog2;
+      RegDringProd: return KindDringProd;
+      RegDringCons: return KindDringCons;
+      RegCringBaseLo: return KindCringBaseLo;
+      RegCringBaseHi: return KindCringBaseHi;
+      RegCringLog2: return KindCringLog2;
+      RegCringProd: return KindCringProd;
+      RegCringCons: return KindCringCons;
+      RegCounterCtrl: return KindCounterCtrl;
+      default: return KindNone;
+    endcase
+  endfunction
+
+  function automatic ring_index_t log2_mask(input logic [Log2Width-1:0] log2);
+    ring_index_t mask;
+    for (int unsigned bit_index = 0; bit_index < RingIndexWidth; bit_index++) begin
+      mask[bit_index] = (bit_index < log2);
+    end
+    return mask;
+  endfunction
+
+  // register state
+  logic                           active_q;
+  logic                           enable_q;
+  logic                           fatal_q;
+  logic                           abort_miss_q;
+  logic                           abort_late_q;
+  logic                           unexpected_q;
+  logic                           coef_busy_q;
+  logic        [NumIrqCauses-1:0] irq_status_q;
+  logic        [NumIrqCauses-1:0] irq_enable_q;
+  logic                           irq_q;
+  logic        [            15:0] slot_ready_q;
+  logic        [ 63:DringBaseLsb] dring_base_q;
+  logic        [   Log2Width-1:0] dring_log2_q;
+  ring_index_t                    dring_prod_q;
+  logic        [ 63:CringBaseLsb] cring_base_q;
+  logic        [   Log2Width-1:0] cring_log2_q;
+  ring_index_t                    cring_cons_q;
+  counter_t    [    NumUnits-1:0] counter_q;
+  coef_bank_t  [    FirBanks-1:0] coef_q;
+
+  ring_index_t                    dring_mask;
+  ring_index_t                    cring_mask;
+
+  assign dring_mask = log2_mask(dring_log2_q);
+  assign cring_mask = log2_mask(cring_log2_q);
+
+  // write channels
+  logic                           aw_held_q;
+  logic  [RegAddrWidth-1:WordLsb] aw_offset_q;
+  logic                           w_held_q;
+  word_t                          w_data_q;
+  logic  [                   3:0] w_strb_q;
+  logic                           b_valid_q;
+  logic  [                   1:0] b_resp_q;
+  logic                           write_fire;
+
+  assign write_fire = aw_held_q && w_held_q && (!b_valid_q || lite_req_i.b_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q  <= 1'b0;
+      aw_held_q <= 1'b0;
+      w_held_q  <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+      if (lite_req_i.aw_valid && lite_rsp_o.aw_ready) begin
+        aw_held_q <= 1'b1;
+      end else if (write_fire) begin
+        aw_held_q <= 1'b0;
+      end
+      if (lite_req_i.w_valid && lite_rsp_o.w_ready) begin
+        w_held_q <= 1'b1;
+      end else if (write_fire) begin
+        w_held_q <= 1'b0;
+      end
+      if (write_fire) begin
+        b_valid_q <= 1'b1;
+      end else if (lite_req_i.b_ready) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lite_req_i.aw_valid && lite_rsp_o.aw_ready) begin
+      aw_offset_q <= lite_req_i.aw.addr[RegAddrWidth-1:WordLsb];
+    end
+    if (lite_req_i.w_valid && lite_rsp_o.w_ready) begin
+      w_data_q <= lite_req_i.w.data;
+      w_strb_q <= lite_req_i.w.strb;
+    end
+  end
+
+  // write decode
+  kind_e write_kind;
+  logic ring_config_open;
+  logic write_ok;
+  logic coef_refused;
+  logic [CoefBankBits-1:0] write_bank;
+  logic [CoefSetBits-1:0] write_set;
+  logic [CoefTapBits-1:0] write_tap;
+
+  assign write_kind = offset_kind(aw_offset_q);
+  assign ring_config_open = !enable_q && idle_i;
+  assign write_bank = aw_offset_q[CoefBankLsb+:CoefBankBits];
+  assign write_set = aw_offset_q[CoefSetLsb+:CoefSetBits];
+  assign write_tap = aw_offset_q[CoefTapLsb+:CoefTapBits];
+  assign coef_refused = coef_lock_i && (write_bank == coef_lock_bank_i);
+
+  always_comb begin
+    write_ok = 1'b0;
+    if (w_strb_q == 4'hF) begin
+      case (write_kind)
+        KindCtrl, KindStatus, KindIrqStatus, KindIrqEnable, KindAbort, KindSlotReady,
+        KindDringProd, KindCringCons, KindCounterCtrl:
+        write_ok = 1'b1;
+        KindDringBaseLo, KindDringBaseHi, KindDringLog2, KindCringBaseLo, KindCringBaseHi,
+        KindCringLog2:
+        write_ok = ring_config_open;
+        KindCoef: write_ok = !coef_refused;
+        KindNone, KindId, KindDringCons, KindCringProd, KindCounter: write_ok = 1'b0;
+        default: write_ok = 1'b0;
+      endcase
+    end
+  end
+
+  logic write_apply;
+  assign write_apply = write_fire && write_ok;
+
+  function automatic logic apply_to(input kind_e kind);
+    return write_apply && (write_kind == kind);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_resp_q <= RespOkay;
+    end else if (write_fire) begin
+      b_resp_q <= write_ok ? RespOkay : RespSlvErr;
+    end
+  end
+
+  // control and status
+  logic [NumIrqCauses-1:0] irq_set;
+  logic [NumIrqCauses-1:0] irq_clear;
+  logic [5:1] status_clear;
+
+  assign irq_set[IrqJobDoneBit] = job_done_set_i;
+  assign irq_set[IrqSlotDoneBit] = slot_done_set_i;
+  assign irq_set[IrqJobErrorBit] = job_error_set_i;
+  assign irq_set[IrqFatalBit] = fatal_set_i;
+  assign irq_clear = apply_to(KindIrqStatus) ? w_data_q[NumIrqCauses-1:0] : '0;
+  assign status_clear = apply_to(KindStatus) ? w_data_q[5:1] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q     <= 1'b0;
+      fatal_q      <= 1'b0;
+      abort_miss_q <= 1'b0;
+      abort_late_q <= 1'b0;
+      unexpected_q <= 1'b0;
+      coef_busy_q  <= 1'b0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+      slot_ready_q <= '0;
+    end else begin
+      // a 1 written to ENABLE while FATAL is set is ignored
+      if (apply_to(KindCtrl) && !(w_data_q[CtrlEnableBit] && fatal_q)) begin
+        enable_q <= w_data_q[CtrlEnableBit];
+      end
+      fatal_q <= (fatal_q && !status_clear[StatusFatalBit]) || fatal_set_i;
+      abort_miss_q <= (abort_miss_q && !status_clear[StatusAbortMissBit]) || abort_miss_set_i;
+      abort_late_q <= (abort_late_q && !status_clear[StatusAbortLateBit]) || abort_late_set_i;
+      unexpected_q <= (unexpected_q && !status_clear[StatusUnexpectedBit]) || unexpected_set_i;
+      coef_busy_q <= (coef_busy_q && !status_clear[StatusCoefBusyBit]) ||
+          (write_fire && (w_strb_q == 4'hF) && (write_kind == KindCoef) && coef_refused);
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      if (apply_to(KindIrqEnable)) begin
+        irq_enable_q <= w_data_q[NumIrqCauses-1:0];
+      end
+      irq_q <= |(irq_status_q & irq_enable_q);
+      if (apply_to(KindSlotReady)) begin
+        slot_ready_q <= w_data_q[15:0];
+      end
+    end
+  end
+
+  // rings
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dring_base_q <= '0;
+      dring_log2_q <= '0;
+      dring_prod_q <= '0;
+      cring_base_q <= '0;
+      cring_log2_q <= '0;
+      cring_cons_q <= '0;
+    end else begin
+      if (apply_to(KindDringBaseLo)) begin
+        dring_base_q[31:DringBaseLsb] <= w_data_q[31:DringBaseLsb];
+      end
+      if (apply_to(KindDringBaseHi)) begin
+        dring_base_q[63:32] <= w_data_q;
+      end
+      if (apply_to(KindDringLog2)) begin
+        dring_log2_q <= w_data_q[Log2Width-1:0];
+      end
+      if (apply_to(KindDringBaseLo) || apply_to(KindDringBaseHi) || apply_to(KindDringLog2)) begin
+        dring_prod_q <= '0;
+      end else if (apply_to(KindDringProd)) begin
+        dring_prod_q <= w_data_q[RingIndexWidth-1:0] & dring_mask;
+      end
+      if (apply_to(KindCringBaseLo)) begin
+        cring_base_q[31:CringBaseLsb] <= w_data_q[31:CringBaseLsb];
+      end
+      if (apply_to(KindCringBaseHi)) begin
+        cring_base_q[63:32] <= w_data_q;
+      end
+      if (apply_to(KindCringLog2)) begin
+        cring_log2_q <= w_data_q[Log2Width-1:0];
+      end
+      if (apply_to(KindCringBaseLo) || apply_to(KindCringBaseHi) || apply_to(KindCringLog2)) begin
+        cring_cons_q <= '0;
+      end else if (apply_to(KindCringCons)) begin
+        cring_cons_q <= w_data_q[RingIndexWidth-1:0] & cring_mask;
+      end
+    end
+  end
+
+  assign dring_reset_o = apply_to(
+      KindDringBaseLo
+  ) || apply_to(
+      KindDringBaseHi
+  ) || apply_to(
+      KindDringLog2
+  );
+  assign cring_reset_o = apply_to(
+      KindCringBaseLo
+  ) || apply_to(
+      KindCringBaseHi
+  ) || apply_to(
+      KindCringLog2
+  );
+
+  // counters
+  logic counter_clear;
+  assign counter_clear = apply_to(KindCounterCtrl) && w_data_q[CounterClearBit];
+
+  for (genvar unit = 0; unit < NumUnits; unit++) begin : g_counter
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counter_q[unit] <= '0;
+      end else if (counter_clear) begin
+        counter_q[unit] <= '0;
+      end else if (clk_en_i[unit] && (counter_q[unit] != '1)) begin
+        counter_q[unit] <= counter_q[unit] + 1'b1;
+      end
+    end
+  end
+
+  // coefficient banks
+  for (genvar bank = 0; bank < FirBanks; bank++) begin : g_bank
+    for (genvar set = 0; set < FirSets; set++) begin : g_set
+      for (genvar tap = 0; tap < FirTaps; tap++) begin : g_tap
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            coef_q[bank][set][tap] <= '0;
+          end else if (apply_to(
+                  KindCoef
+              ) && (write_bank == CoefBankBits'(unsigned'(bank))) &&
+                  (write_set == CoefSetBits'(unsigned'(set))) &&
+                  (write_tap == CoefTapBits'(unsigned'(tap)))) begin
+            coef_q[bank][set][tap] <= coef_t'(w_data_q[15:0]);
+          end
+        end
+      end
+    end
+  end
+
+  // read channel
+  logic                           r_valid_q;
+  word_t                          r_data_q;
+  logic  [                   1:0] r_resp_q;
+  logic                           read_fire;
+  logic  [RegAddrWidth-1:WordLsb] read_offset;
+  kind_e                          read_kind;
+  word_t                          read_data;
+  logic                           read_mapped;
+
+  assign read_fire   = lite_req_i.ar_valid && lite_rsp_o.ar_ready;
+  assign read_offset = lite_req_i.ar.addr[RegAddrWidth-1:WordLsb];
+  assign read_kind   = offset_kind(read_offset);
+
+  always_comb begin
+    logic [CoefBankBits-1:0] bank;
+    logic [CoefSetBits-1:0] set;
+    logic [CoefTapBits-1:0] tap;
+    logic [CounterIndexBits-1:0] unit;
+    bank = read_offset[CoefBankLsb+:CoefBankBits];
+    set = read_offset[CoefSetLsb+:CoefSetBits];
+    tap = read_offset[CoefTapLsb+:CoefTapBits];
+    unit = read_offset[CounterWindowBits-1:WordLsb];
+    read_data = '0;
+    read_mapped = 1'b1;
+    case (read_kind)
+      KindId: read_data = IdValue;
+      KindCtrl: read_data[CtrlEnableBit] = enable_q;
+      KindStatus: begin
+        read_data[StatusIdleBit] = idle_i;
+        read_data[StatusFatalBit] = fatal_q;
+        read_data[StatusAbortMissBit] = abort_miss_q;
+        read_data[StatusAbortLateBit] = abort_late_q;
+        read_data[StatusUnexpectedBit] = unexpected_q;
+        read_data[StatusCoefBusyBit] = coef_busy_q;
+        read_data[StatusQueueLsb+:StatusQueueWidth] = queue_count_i;
+      end
+      KindIrqStatus: read_data[NumIrqCauses-1:0] = irq_status_q;
+      KindIrqEnable: read_data[NumIrqCauses-1:0] = irq_enable_q;
+      KindSlotReady: read_data[15:0] = slot_ready_q;
+      KindDringBaseLo: read_data[31:DringBaseLsb] = dring_base_q[31:DringBaseLsb];
+      KindDringBaseHi: read_data = dring_base_q[63:32];
+      KindDringLog2: read_data[Log2Width-1:0] = dring_log2_q;
+      KindDringProd: read_data[RingIndexWidth-1:0] = dring_prod_q;
+      KindDringCons: read_data[RingIndexWidth-1:0] = dring_cons_i;
+      KindCringBaseLo: read_data[31:CringBaseLsb] = cring_base_q[31:CringBaseLsb];
+      KindCringBaseHi: read_data = cring_base_q[63:32];
+      KindCringLog2: read_data[Log2Width-1:0] = cring_log2_q;
+      KindCringProd: read_data[RingIndexWidth-1:0] = cring_prod_i;
+      KindCringCons: read_data[RingIndexWidth-1:0] = cring_cons_q;
+      KindCounter: read_data = counter_q[unit];
+      KindCoef: begin
+        if (tap < CoefTapBits'(FirTaps)) begin
+          read_data[15:0] = unsigned'(coef_q[bank][set][tap]);
+        end
+      end
+      KindAbort, KindCounterCtrl: read_data = '0;
+      KindNone: read_mapped = 1'b0;
+      default: read_mapped = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_resp_q  <= RespOkay;
+    end else if (read_fire) begin
+      r_valid_q <= 1'b1;
+      r_resp_q  <= read_mapped ? RespOkay : RespSlvErr;
+    end else if (lite_req_i.r_ready) begin
+      r_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_fire) begin
+      r_data_q <= read_data;
+    end
+  end
+
+  always_comb begin
+    lite_rsp_o          = '0;
+    lite_rsp_o.aw_ready = active_q && !aw_held_q;
+    lite_rsp_o.w_ready  = active_q && !w_held_q;
+    lite_rsp_o.b_valid  = b_valid_q;
+    lite_rsp_o.b_resp   = b_resp_q;
+    lite_rsp_o.ar_ready = active_q && !r_valid_q;
+    lite_rsp_o.r_valid  = r_valid_q;
+    lite_rsp_o.r_data   = r_data_q;
+    lite_rsp_o.r_resp   = r_resp_q;
+  end
+
+  // outputs
+  assign irq_o = irq_q;
+  assign enable_o = enable_q;
+  assign fatal_o = fatal_q;
+  assign slot_ready_o = slot_ready_q;
+  assign abort_valid_o = apply_to(KindAbort);
+  assign abort_index_o = w_data_q[RingIndexWidth-1:0];
+  assign dring_base_o = {dring_base_q, DringBaseLsb'(0)};
+  assign dring_mask_o = dring_mask;
+  assign dring_prod_o = dring_prod_q;
+  assign cring_base_o = {cring_base_q, CringBaseLsb'(0)};
+  assign cring_mask_o = cring_mask;
+  assign cring_cons_o = cring_cons_q;
+  assign coef_o = coef_q;
+
+`ifndef SYNTHESIS
+  b_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_valid_q && !lite_req_i.b_ready |=> b_valid_q && $stable(
+      b_resp_q
+  ))
+  else $error("ckd_cmd_regs: write response dropped");
+
+  r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_q && !lite_req_i.r_ready |=> r_valid_q && $stable(
+      {r_data_q, r_resp_q}
+  ))
+  else $error("ckd_cmd_regs: read response dropped");
+
+  index_masked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((dring_prod_q & ~dring_mask) == '0) && ((cring_cons_q & ~cring_mask) == '0))
+  else $error("ckd_cmd_regs: ring index above its size");
+
+  enable_not_set_while_fatal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q && !enable_q |=> !enable_q)
+  else $error("ckd_cmd_regs: enable set while fatal");
+`endif
+
+endmodule
