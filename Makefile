@@ -13,13 +13,29 @@ all: lint elab test
 include dv/model/Makefile.inc
 include dv/tb/Makefile.inc
 
-# SYNCASYNCNET is waived because assertions name the asynchronous reset in
-# disable iff, which Verilator reports as a reset net used as data. slang's
-# unused-def is waived because the macro models cover every platform macro and
-# a build instantiates only some of them.
+# Verilator waivers with their reasons are in dv/lint/verilator.vlt, except
+# SYNCASYNCNET, waived because assertions name the asynchronous reset in
+# disable iff, which Verilator reports as a reset net used as data.
+#
+# slang waivers:
+#   unused-def: the macro models cover every platform macro, a build uses some
+#   sign-conversion, arith-op-mismatch, bitwise-op-mismatch, sign-compare,
+#   useless-cast, packed-array-conv: the datapath mixes signed and unsigned
+#     operands of stated widths on purpose and casts explicitly
+#   unused-package-parameter: ckd_pkg also serves the register header check
+#   unused-parameter: every unit takes Cfg for a uniform interface
+#   unused-but-set-variable, empty-output-connection: leaf outputs that a
+#     user does not need (CORDIC x and y, leading-zero flags) are left unread
+#   unused-port: the sequence-fill ready of ckd_dma waits for DFT-s-OFDM
+#   case-enum-explicit: state cases end in a default branch
+SLANG_WAIVERS := -Wno-unused-def -Wno-sign-conversion -Wno-arith-op-mismatch \
+	-Wno-bitwise-op-mismatch -Wno-sign-compare -Wno-useless-cast -Wno-packed-array-conv \
+	-Wno-unused-package-parameter -Wno-unused-parameter -Wno-unused-but-set-variable \
+	-Wno-empty-output-connection -Wno-unused-port -Wno-case-enum-explicit
+
 lint:
 	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(TOP) dv/lint/verilator.vlt -F $(TOP_F) -F dv/macros/macros.f
-	slang --top $(TOP) -F $(TOP_F) -F dv/macros/macros.f -Weverything -Wno-unused-def
+	slang --top $(TOP) -F $(TOP_F) -F dv/macros/macros.f -Weverything -Werror $(SLANG_WAIVERS)
 	@for dir in $(UNIT_DIRS); do \
 	  if grep -q '^lint:' $$dir/Makefile; then $(MAKE) -C $$dir lint || exit 1; fi; \
 	done

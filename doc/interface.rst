@@ -110,8 +110,9 @@ channel while waiting for another unit. WSTRB is all ones except on the last
 beat of an LLR stream, where it marks the bytes that belong to the job.
 
 A response with RRESP or BRESP other than OKAY is an error response (see
-`Errors`_). A response whose ID has nothing outstanding is accepted and
-dropped, and sets ``STATUS.UNEXPECTED``. While the block has nothing
+`Errors`_). A response whose ID has nothing outstanding, including one that
+arrives before the handshake of its own address, is accepted and dropped, and
+sets ``STATUS.UNEXPECTED``. While the block has nothing
 outstanding its AXI4 unit may be clock gated, and RREADY and BREADY are then low.
 
 Memory images
@@ -381,7 +382,7 @@ A record is 16 little-endian 32-bit words (``ckd_pkg::record_t``).
    * - 0x0C
      - 31:0
      - ``job_cycles``
-     - Cycles from the issue of the descriptor fetch to the record write, saturating
+     - Cycles from the request of the descriptor fetch to the record write request, saturating
    * - 0x10 + 4s
      - 31:0
      - ``llr_bytes[s]``
@@ -410,7 +411,7 @@ Registers
 ---------
 
 Registers are 32 bits wide in a 4 KB window. Only full-word accesses are
-supported. A write whose WSTRB is not all ones, or a write to an unmapped or
+supported, and address bits 1:0 are ignored. A write whose WSTRB is not all ones, or a write to an unmapped or
 read-only offset, returns SLVERR and changes nothing, except that writes to
 read-only fields of a writable register are ignored with OKAY. A read of an
 unmapped offset returns zero with SLVERR.
@@ -562,7 +563,7 @@ and read as zero.
    * - 12:8
      - ``QUEUE``
      - RO
-     - Jobs in the queue, including the running one
+     - Jobs in the queue, including the running one and fetches in flight
 
 .. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE``
    :header-rows: 1
@@ -623,7 +624,8 @@ when no job is running, its slot sequence number is not ahead of
 sequence number *n* is ahead of ``SLOT_READY`` when ``(n - SLOT_READY) mod
 2^16`` lies between 1 and 32,767. A job that fails validation completes as
 INVALID when it reaches the head, without reading the grid, under the same
-conditions.
+conditions, and so does a queued job marked by an abort: both wait for
+``SLOT_READY`` and for ring room like any other job.
 
 A job reads each DMRS position twice for estimation, then computes weights,
 then reads its data symbols in increasing order and writes its LLR streams.
@@ -812,6 +814,14 @@ Requests that meet
      - ABORTED record when it reaches the head, no grid read.
    * - Abort naming the same index twice
      - The second write finds the job already marked or gone; it sets ``ABORT_MISS`` if the job is no longer queued or running.
+   * - Abort in the cycle in which the fetch of that index is requested
+     - The job is not queued yet, so ``ABORT_MISS`` is set and the job runs.
+   * - Abort naming an invalid job while its record is written
+     - No effect, ``ABORT_LATE`` set.
+   * - Abort naming the running job while it already drains
+     - No effect; the job completes with the status of its first cause.
+   * - Abort while a descriptor fetch is in flight
+     - The fetch completes and its beats are delivered; the descriptor joins the queue.
    * - Coefficient write to the bank of the running job
      - SLVERR, no effect, ``COEF_BUSY`` set.
    * - Coefficient write to the other bank, or with no job running

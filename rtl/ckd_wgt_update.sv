@@ -1,5 +1,4 @@
 module ckd_wgt_update
-  import ckd_pkg::*;
   import ckd_wgt_pkg::*;
 #(
     parameter int unsigned K = 0
