@@ -674,7 +674,7 @@ antennas and streams to those in use.
      - ``symbol_count`` is at least 1 and ``symbol_start + symbol_count`` is at most 14
    * - 5
      - ``DMRS_CONFIG``
-     - The DMRS table has an entry for the mapping type, duration and additional positions, and every DMRS symbol lies inside the allocation; type A with l0 = 3 has at most 2 additional positions; a double symbol has at most 1
+     - The DMRS table has an entry for the mapping type, duration and additional positions, and every DMRS symbol lies inside the allocation; type A with l0 = 3 has at most 2 additional positions; a double symbol has at most 1; the allocation keeps at least one data RE
    * - 6
      - ``LAYERS_ANTENNAS``
      - ``num_layers`` and ``num_antennas`` are 1 to 4, and layers do not exceed antennas

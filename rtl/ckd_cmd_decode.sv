@@ -413,12 +413,25 @@ module ckd_cmd_decode
     end
   end
 
+  // an allocation without a data RE would never reach the llr stage, so it is refused
+  logic no_data_re;
+  error_flags_t error_flags_final;
+
+  always_comb begin
+    no_data_re = 1'b1;
+    for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
+      no_data_re &= !symbol_map[symbol].data;
+    end
+    error_flags_final = error_flags_s1;
+    error_flags_final[ErrDmrsConfig] = error_flags_s1[ErrDmrsConfig] || no_data_re;
+  end
+
   error_e error_code;
 
   always_comb begin
     error_code = ErrNone;
     for (int code = NumErrors; code >= 1; code--) begin
-      if (error_flags_s1[code]) begin
+      if (error_flags_final[code]) begin
         error_code = error_e'(code);
       end
     end

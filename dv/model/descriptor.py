@@ -225,6 +225,17 @@ def positions(job):
                                job.double_symbol, job.additional_positions, job.typea_pos3)
 
 
+def has_data_re(job):
+    """The allocation keeps a symbol without DMRS or a CDM group with data."""
+    groups = 3 if job.dmrs_type2 else 2
+    if job.cdm_no_data < groups:
+        return True
+    width = 2 if job.double_symbol else 1
+    dmrs_symbols = {first + i for first in positions(job) for i in range(width)}
+    return any(l not in dmrs_symbols
+               for l in range(job.symbol_start, job.symbol_start + job.symbol_count))
+
+
 def validate(job):
     """Lowest failing error code, or ERR_NONE."""
     layers = job.active_layers()
@@ -236,7 +247,7 @@ def validate(job):
         return ERR_PRB_RANGE
     if job.symbol_count == 0 or job.symbol_start + job.symbol_count > dmrs.SYMBOLS_PER_SLOT:
         return ERR_SYMBOLS
-    if positions(job) is None:
+    if positions(job) is None or not has_data_re(job):
         return ERR_DMRS_CONFIG
     if not (1 <= job.num_layers <= MAX_LAYERS and 1 <= job.num_antennas <= MAX_ANTENNAS
             and job.num_layers <= job.num_antennas):

@@ -108,6 +108,7 @@ RULES = [
     (5, dict(typea_pos3=1, additional_positions=3)),
     (5, dict(double_symbol=1, additional_positions=2)),
     (5, dict(mapping_type_b=0, symbol_start=0, symbol_count=3)),
+    (5, dict(mapping_type_b=1, symbol_start=4, symbol_count=1, cdm_no_data=2)),
     (6, dict(num_layers=3)),
     (6, dict(num_antennas=5, num_layers=1)),
     (6, dict(num_layers=0)),

@@ -187,6 +187,17 @@ def enabled_streams(d):
     return sorted({d.layers[i]["stream"] for i in enabled_layers(d)})
 
 
+def has_data_re(d):
+    """The allocation keeps at least one data RE."""
+    starts = positions(d)
+    width = 2 if d.double_symbol else 1
+    for l in range(d.symbol_start, d.symbol_start + d.symbol_count):
+        dmrs = any(first <= l < first + width for first in starts)
+        if not dmrs or dmrs_data_res(d) > 0:
+            return True
+    return False
+
+
 def validate(d):
     layers = [d.layers[i] for i in enabled_layers(d)]
     groups = 3 if d.dmrs_type2 else 2
@@ -195,7 +206,7 @@ def validate(d):
         d.carrier_start > 2199,
         d.prb_count == 0 or d.prb_start + d.prb_count > CARRIER_PRBS,
         not symbols_ok(d),
-        not dmrs_ok(d),
+        not dmrs_ok(d) or not has_data_re(d),
         not (1 <= d.num_layers <= 4 and 1 <= d.num_antennas <= 4
              and d.num_layers <= d.num_antennas),
         any(lay["qm"] not in (1, 2, 4, 6, 8) for lay in layers),
@@ -344,6 +355,18 @@ def valid_desc(rng, double=None, type_b=None, additional=None, duration=None, po
         layer["qm"] = stream_qm[layer["stream"]]
         layer["cdm_group"] = rng.randint(0, d.cdm_no_data - 1)
         layer["delta"] = 2 * layer["cdm_group"] if d.dmrs_type2 else layer["cdm_group"]
+    if not has_data_re(d):
+        # every symbol is dmrs, so keep a cdm group with data
+        d.dfts = 0
+        d.cdm_no_data = 1
+        for i in range(d.num_layers):
+            d.layers[i]["cdm_group"] = 0
+            d.layers[i]["delta"] = 0
+            if d.layers[i]["qm"] == 1:
+                d.layers[i]["qm"] = 2
+        stream_qm = {d.layers[i]["stream"]: d.layers[i]["qm"] for i in range(d.num_layers)}
+        for i in range(d.num_layers):
+            d.layers[i]["qm"] = stream_qm[d.layers[i]["stream"]]
     d.cov_group_log2 = rng.randint(0, 4)
     for a in range(d.num_antennas):
         d.grid_base[a] &= ~3
@@ -482,6 +505,12 @@ def vectors(seed, count):
             for _ in range(2):
                 out.append(valid_desc(rng, double, type_b, additional, duration, pos3))
 
+    # allocations that hold only dmrs and no cdm group with data
+    for _ in range(6):
+        d = valid_desc(rng, double=0, type_b=1, duration=1, dfts=0)
+        d.cdm_no_data = 3 if d.dmrs_type2 else 2
+        out.append(d)
+
     # every rule alone, then with a lower rule broken too
     for code in range(1, len(ERRORS)):
         for _ in range(12):
@@ -529,6 +558,9 @@ def check_coverage(descs, results):
     if not any(r["ties"] and r["error"] == 0 and d.double_symbol
                for d, r in zip(descs, results)):
         missing.append("segment tie with double-symbol DMRS")
+    if not any(r["error"] == ERR["DMRS_CONFIG"] and dmrs_ok(d) and not has_data_re(d)
+               for d, r in zip(descs, results)):
+        missing.append("allocation without a data RE")
     if not any(r["num_positions"] == 4 and r["error"] == 0 for r in results):
         missing.append("four positions")
     return missing
