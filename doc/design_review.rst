@@ -27,32 +27,32 @@ design as it stands.
        CP-OFDM bypasses tdec, reports travel in band, coefficient banks are
        registers in cmd.
      - Assertion per inter-unit stream in ``ckd_top`` (valid implies the
-       consumer's clock enable), on in every top-level test. Top-level test
-       ``coef_idle_then_job``. Formal property: not written yet.
+       consumer's clock enable), on in every top-level test; top-level test
+       ``coef_job``. Both pass. The formal property is not written yet.
    * - DR-2
      - The timing slope stopped in tint, so eq had nothing to restore the ramp
        with and every RE kept a phase of θ·k (0.19 rad per subcarrier at 1 µs).
      - critical
      - The slope goes with the channel-read response and the weight segment
        header to eq.
-     - Top-level case ``timing_1us_256qam`` against the model: not passing,
-       the detection units are not built.
+     - Top-level case ``case_timing_1us_256qam`` against the model: passes.
    * - DR-3
      - Each position was stored with its own slope, so the phase between
        positions held (θ₁ − θ₀)·k, up to 0.33 rad at PRB 272.
      - high
      - Pass 1 runs over all positions before any pass 2, giving one slope per
        layer per job.
-     - Top-level case ``cfo_three_positions`` against the model: not passing,
-       the detection units are not built.
+     - Top-level case ``case_cfo_three_positions`` against the model (records
+       with the CFO report and SINR included): passes.
    * - DR-4
      - Frequency despreading came before ramp removal, so a port leaked into
        its CDM partner at about sin α, near 20 dB of isolation at 0.5 µs.
      - high
      - In pass 2 ls rotates each layer's LS values by the job's slope before
        despreading.
-     - Model accuracy test with two layers sharing a CDM group at 1 µs: not
-       written yet.
+     - Model accuracy test ``two_layers_shared_group_1us`` (``make
+       model-test``): passes in the fixed-point and float models. It has not
+       been run through the RTL.
    * - DR-5
      - A reset in mid-traffic would strand an open write burst and outstanding
        reads if the interconnect kept running; a fatal error could let a late
@@ -61,16 +61,17 @@ design as it stands.
      - rst_ni is ARESETn of both AXI ports; an unexpected response is dropped
        and flagged; a fatal error drains, writes no further record and sets
        IDLE after the drain; disabling also drains.
-     - Top-level tests ``reset_mid_traffic``, ``lite_first_cycle``,
-       ``fatal_desc_error``, ``fatal_record_error``, ``unexpected_response``.
+     - Top-level tests ``reset_traffic``, ``reset_solo``, ``reset_access``,
+       ``fatal_fetch``, ``fatal_record``, ``unexpected``. See
+       doc/known_issues.rst for the ones that fail.
    * - DR-6
      - Held operands of unused lanes kept values from an earlier job and were
        still summed, biasing a 2-antenna job that followed a 4×4 job.
      - high
      - Products of disabled lanes are forced to zero at adder inputs, with an
        assertion.
-     - Case ``lanes_4x4_then_2x1`` against its solo run: not passing, the
-       detection units are not built.
+     - Top-level case ``case_lanes_4x4_then_2x1`` against the model, which
+       computes each job alone: passes.
    * - DR-7
      - An abort naming a job that had just finished could write a second
        record or abort the next job; an abort in the same cycle as a read
@@ -80,16 +81,17 @@ design as it stands.
        write response is counted; a later abort sets a status bit; BUS_ERROR
        wins a same-cycle tie.
      - Top-level tests ``abort_queued``, ``abort_running``, ``abort_miss``,
-       ``abort_read_error``; abort at the commit point needs a completing job
-       and is not passing yet.
+       ``abort_bus_error``, ``abort_commit``. The exact same-cycle tie can be
+       lined up only at the ports, so ``abort_bus_error`` sweeps the abort
+       across the error and checks both outcomes and their order.
    * - DR-8
      - The Gold start was taken from the PRB index, so every carrier with a
        nonzero N_grid^start got every pilot wrong.
      - high
      - The descriptor carries N_grid^start and the jump target counts from
        CRB 0, 15 jump stages.
-     - ckd_dmrs unit bench against py3gpp at the largest CRB; pilot monitor in
-       every top-level case with a nonzero carrier start.
+     - ckd_dmrs unit bench against py3gpp at the largest CRB; top-level case
+       ``case_carrier_edges`` with the pilot monitor. Both pass.
    * - DR-9
      - A 32-byte rule on grid strides refused the packed 273-PRB row of
        13,104 bytes, so the full-band job could not run.
@@ -97,20 +99,23 @@ design as it stands.
      - Grid bases, strides and the sequence base need 4-byte alignment;
        ckd_dma aligns each antenna on its own.
      - ckd_dma unit bench with packed rows and every offset modulo 32;
-       top-level case ``full_band_uc1`` (not passing yet).
+       top-level cases ``case_full_band_packed`` and ``case_full_band_uc1``.
+       All pass.
    * - DR-10
      - A 32-bit sequence RAM took one value per cycle while fill beats carry
        eight, holding RREADY low for about 1,400 cycles.
      - low
      - Sequence RAM words are 256 bits, one fill beat per word.
-     - Not built yet: the sequence-RAM path comes with DFT-s-OFDM.
+     - Not built: the sequence-RAM path comes with the DFT-s-OFDM pilots.
    * - DR-11
      - With one exponent per PRB and 16-bit mantissas, later LDL pivots at
        30 dB kept only a few significant bits.
      - advisory
      - Each pivot and its reciprocal keep their own exponent.
-     - Model accuracy test at 30 dB with four layers (fixed against float);
-       RTL not built yet.
+     - Model accuracy test at 30 dB with four layers (fixed against float,
+       ``make model-test``) and the ckd_wgt unit bench against a
+       double-precision solve: both pass. The RTL is bit-exact with the model
+       on every top-level CP-OFDM case.
    * - DR-12
      - After a disable or a fatal error the plan left the fetched but unstarted
        descriptors and the ring indices undefined, so a restart could run
@@ -120,7 +125,7 @@ design as it stands.
        DRING_CONS is set back to the oldest descriptor without a record.
        Re-enabling fetches them again; rewriting the ring registers drops them
        and zeroes both indices.
-     - Top-level tests ``disable_rewind`` and ``fatal_desc_error``.
+     - Top-level tests ``disable``, ``disable_running`` and ``fatal_fetch``.
    * - DR-13
      - A double-symbol position had no defined time. With pairs {3, 4} and
        {10, 11}, symbol 7 is nearer the second pair by first symbol but ties
@@ -129,6 +134,6 @@ design as it stands.
      - high
      - A position's time is the midpoint of its symbols in half-symbol units,
        used for the segment map, the CFO estimate and derotation.
-     - ckd_cmd_decode unit bench (segment ties); model case
-       ``double_symbol_cfo`` against the transmitted symbols; RTL detection
-       not built yet.
+     - ckd_cmd_decode unit bench (segment ties, including double symbol);
+       model test of ``double_symbol_cfo`` against the transmitted symbols;
+       top-level case ``case_double_symbol_cfo``. All pass.

@@ -1,0 +1,77 @@
+Known issues
+============
+
+Each line names the issue, where it shows and why it is open. Tests listed in
+``dv/tests/known_failing.txt`` run in every ``make test`` and are reported as
+known failures there.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - DFT-s-OFDM sequence pilots
+     - The sequence-RAM path of ckd_dmrs and the sequence reads of ckd_dma
+       are not built. ckd_dmrs ties the sequence-fill ready high and emits
+       QPSK signs, so DFT-s-OFDM jobs use wrong pilots. The top-level cases
+       ``case_dfts_bpsk_qpsk``, ``case_dfts_low_snr`` and
+       ``case_mixed_slot_16`` fail on the first pilot. The DR-10 test is not
+       written. ckd_tdec, the DFT-s-OFDM parts of ckd_eq, ckd_wgt, ckd_cov
+       and ckd_llr are built and pass their unit benches.
+   * - Clock gating per phase
+     - ckd_cmd opens each unit's gate from job start to the end-of-job flush
+       (ckd_dmrs closes after its last pilot command, ckd_tdec opens only for
+       DFT-s-OFDM), not per phase of the architecture's table, because a
+       unit's idle output means "holds no data" and ckd_cmd does not see when
+       a phase's streams end. Gates close within 64 cycles with the queue
+       empty. The light-load ratio is 0.074 against the 0.15 limit
+       (``make tb-test``, test ``light_load``).
+   * - Top-level formal properties
+     - No proof yet that no valid reaches a gated unit (the concurrent
+       assertion in ``ckd_top`` runs in every simulation) or that a
+       small-grid job completes within a bound.
+   * - Coverage and mutation targets
+     - ``make coverage`` and ``make mutants`` are not written yet.
+   * - Synthesis
+     - ``make synth`` is not in the repository yet; see doc/synthesis.rst
+       if present for a first run.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``case_dfts_bpsk_qpsk``, ``case_dfts_low_snr``, ``case_mixed_slot_16``
+     - DFT-s-OFDM pilots, see above.
+
+Weaknesses
+----------
+
+* The LLR scale ``gq`` keeps no fraction bits, so at low SINR the scale of the
+  higher orders is coarse (for 256QAM at 0 dB it is 2 instead of 1.5).
+* ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
+  about 6e-5 low for a power-of-two PRB count, which moves the segment SINR
+  by up to about 10 % above 30 dB.
+* The covariance is kept in units of 64 grid LSB², which is coarse when the
+  noise is small against the signal. The cases use a diagonal loading of 4.
+* The ckd_wgt unit bench bounds the weight error by 2^-10 + 2^10 / λmin(An),
+  a bound fitted to the reference's results over 60 seeds, not derived.
+* ckd_fint holds the LS stream for up to 13 cycles at the end of each position
+  in pass 2 to flush the filter, about 50 cycles per four-position job.
+* Internal stream readies of ckd_dmrs and ckd_dma can be high while the block
+  is in reset. No port of the block accepts a transfer then.
+* The ckd_dmrs jump proof checks offsets below 64 by bounded model checking
+  to depth 84 and proves the table stage by stage; the engine at larger
+  offsets is covered by simulation only. The ckd_dma write-once proof is
+  bounded at depth 14.
+* The DMRS position table rows for double-symbol duration 4 and for mapping
+  type B durations 5 to 7 were typed from the standard and have been checked
+  against one other reading of it only.
