@@ -41,6 +41,8 @@ module ckd_cmd
     output logic    report_ready_o,
     input  report_t report_i,
 
+    input  logic                est_done_i,
+    input  logic                solve_done_i,
     input  logic [NumUnits-1:0] unit_idle_i,
     output logic [NumUnits-1:0] clk_en_o
 );
@@ -297,6 +299,8 @@ module ckd_cmd
       .report_valid_i   (report_valid_i),
       .report_ready_o   (report_ready_o),
       .report_i         (report_i),
+      .est_done_i       (est_done_i),
+      .solve_done_i     (solve_done_i),
       .unit_idle_i      (unit_idle_i),
       .clk_en_o         (clk_en_o)
   );

@@ -69,7 +69,12 @@ module ckd_cmd_seq
     output logic    report_ready_o,
     input  report_t report_i,
 
+    input  logic                est_done_i,
+    input  logic                solve_done_i,
+    // ckd_cmd has no idle of its own
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NumUnits-1:0] unit_idle_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [NumUnits-1:0] clk_en_o
 );
 
@@ -553,15 +558,63 @@ module ckd_cmd_seq
   assign pilots_pending = !pilot_done_q || pilot_valid_q;
   assign dmrs_window = (state_q == SeqFlush) || (run_window && (job_q.dfts || pilots_pending));
 
+  // phases of the running job, marked from the streams that end them: the last channel
+  // estimate ends estimation, the last segment header ends the solves, and the first data
+  // gather taken by ckd_dma starts detection
+  logic est_done_q;
+  logic solve_done_q;
+  logic data_started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_done_q     <= 1'b0;
+      solve_done_q   <= 1'b0;
+      data_started_q <= 1'b0;
+    end else if (!run_window) begin
+      est_done_q     <= 1'b0;
+      solve_done_q   <= 1'b0;
+      data_started_q <= 1'b0;
+    end else begin
+      if (est_done_i) begin
+        est_done_q <= 1'b1;
+      end
+      if (solve_done_i) begin
+        solve_done_q <= 1'b1;
+      end
+      if (gather_valid_o && gather_ready_i && (gather_o.pass == PassData)) begin
+        data_started_q <= 1'b1;
+      end
+    end
+  end
+
+  // every unit is clocked for the flush
+  logic flush_window;
+  logic est_window;
+  logic solve_window;
+  logic weight_window;
+  logic eq_window;
+  logic llr_window;
+
+  assign flush_window = state_q == SeqFlush;
+  assign est_window = flush_window || (run_window && !est_done_q);
+  assign solve_window = flush_window || (run_window && !solve_done_q);
+  assign weight_window = flush_window || (run_window && est_done_q && !solve_done_q);
+  assign eq_window = flush_window || (run_window && (est_done_q || data_started_q));
+  assign llr_window = flush_window || (run_window && data_started_q);
+
   always_comb begin
     clk_en_o = '0;
-    for (int unsigned unit = 0; unit < NumUnits; unit++) begin
-      clk_en_o[unit] = run_window || !unit_idle_i[unit];
-    end
-    clk_en_o[UnitCmd]  = 1'b1;
-    clk_en_o[UnitDma]  = dma_window || !unit_idle_i[UnitDma];
+    clk_en_o[UnitCmd] = 1'b1;
+    clk_en_o[UnitDma] = dma_window || !unit_idle_i[UnitDma];
     clk_en_o[UnitDmrs] = dmrs_window || !unit_idle_i[UnitDmrs];
-    clk_en_o[UnitTdec] = (run_window && job_q.dfts) || !unit_idle_i[UnitTdec];
+    clk_en_o[UnitLs] = est_window || !unit_idle_i[UnitLs];
+    clk_en_o[UnitFint] = est_window || !unit_idle_i[UnitFint];
+    clk_en_o[UnitTint] = solve_window || !unit_idle_i[UnitTint];
+    clk_en_o[UnitCov] = solve_window || !unit_idle_i[UnitCov];
+    clk_en_o[UnitWgt] = weight_window || !unit_idle_i[UnitWgt];
+    clk_en_o[UnitEq] = eq_window || !unit_idle_i[UnitEq];
+    clk_en_o[UnitTdec] = (job_q.dfts && llr_window) || !unit_idle_i[UnitTdec];
+    clk_en_o[UnitLlr] = llr_window || !unit_idle_i[UnitLlr];
   end
 
 `ifndef SYNTHESIS

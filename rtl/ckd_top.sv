@@ -34,10 +34,12 @@ module ckd_top
 
   assign unit_clk[UnitCmd] = clk_i;
 
+  // every gate is open while the block is in reset, so that each unit sees reset with a
+  // running clock and leaves it from a known state
   for (genvar unit = 1; unit < NumUnits; unit++) begin : g_gate
     ckd_clk_gate u_gate (
         .clk_i    (clk_i),
-        .en_i     (clk_en[unit]),
+        .en_i     (clk_en[unit] || !rst_n),
         .test_en_i(1'b0),
         .clk_o    (unit_clk[unit])
     );
@@ -150,6 +152,13 @@ module ckd_top
   logic report_valid;
   logic report_ready;
 
+  // phase ends seen by the gate control
+  logic est_done;
+  logic solve_done;
+
+  assign est_done   = chan_valid && chan_ready && chan.last_of_est;
+  assign solve_done = weights_valid && weights_ready && weights.header && weights.last;
+
   ckd_cmd #(
       .Cfg(Cfg),
       .lite_req_t(lite_req_t),
@@ -182,6 +191,8 @@ module ckd_top
       .report_valid_i   (report_valid),
       .report_ready_o   (report_ready),
       .report_i         (report),
+      .est_done_i       (est_done),
+      .solve_done_i     (solve_done),
       .unit_idle_i      (unit_idle),
       .clk_en_o         (clk_en)
   );

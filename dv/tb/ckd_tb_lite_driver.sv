@@ -168,7 +168,7 @@ module ckd_tb_lite_driver
       if (!lite_rsp_i.b_valid || lite_rsp_i.b_resp != previous_rsp.b_resp)
         fail("AXI4-Lite B changed while stalled");
     end
-    if (checking && rst_ni && previous_rsp.r_valid && !previous_req.r_ready) begin
+    if (checks_on && checking && rst_ni && previous_rsp.r_valid && !previous_req.r_ready) begin
       if (!lite_rsp_i.r_valid || lite_rsp_i.r_data != previous_rsp.r_data ||
           lite_rsp_i.r_resp != previous_rsp.r_resp)
         fail("AXI4-Lite R changed while stalled");

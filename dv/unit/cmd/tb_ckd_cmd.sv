@@ -72,6 +72,8 @@ module tb_ckd_cmd;
       .report_valid_i   (report_valid),
       .report_ready_o   (report_ready),
       .report_i         (report),
+      .est_done_i       (1'b0),
+      .solve_done_i     (1'b0),
       .unit_idle_i      (unit_idle),
       .clk_en_o         (clk_en)
   );
