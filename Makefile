@@ -50,7 +50,7 @@ unit-test: model-deps
 	@dv/run_suite.sh $(UNIT_DIRS)
 
 test: model-deps
-	@dv/run_suite.sh model-test $(UNIT_DIRS) tb-test
+	@dv/run_suite.sh tb-test model-test $(UNIT_DIRS)
 
 FORMAL_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/formal/*/Makefile)))
 

@@ -326,7 +326,15 @@ Clock gating and power
      - dma, eq, llr; tdec for DFT-s-OFDM only; wgt, tint and cov until the last segment is solved
 
 A gate opens before any stream into its unit can be valid and closes only when
-the unit reports idle and its phase is over. An assertion in ``ckd_top``
+the unit reports idle and its phase is over. ckd_cmd marks the phases from the
+streams that end them: the channel transfer that carries ``last_of_est`` ends
+estimation (ckd_dmrs, ckd_ls and ckd_fint close, ckd_wgt and ckd_eq open), the
+segment header with ``last`` ends the solves (ckd_wgt, ckd_tint and ckd_cov
+close), and the first data gather taken by ckd_dma starts detection (ckd_eq,
+ckd_llr and, for DFT-s-OFDM, ckd_tdec open). ckd_dmrs closes once its last pilot
+command is taken. Every gate is open in the flush cycle that ends a job and
+while the block is in reset, so each unit clears its state with a running
+clock. An assertion in ``ckd_top``
 checks every stream for a valid into a gated unit. The FIR coefficient banks
 are registers in ckd_cmd and reach ckd_fint through the job struct, so a
 register write never meets a gated unit. Multiplier operands of unused

@@ -22,14 +22,6 @@ Features not built
        ``case_mixed_slot_16`` fail on the first pilot. The DR-10 test is not
        written. ckd_tdec, the DFT-s-OFDM parts of ckd_eq, ckd_wgt, ckd_cov
        and ckd_llr are built and pass their unit benches.
-   * - Clock gating per phase
-     - ckd_cmd opens each unit's gate from job start to the end-of-job flush
-       (ckd_dmrs closes after its last pilot command, ckd_tdec opens only for
-       DFT-s-OFDM), not per phase of the architecture's table, because a
-       unit's idle output means "holds no data" and ckd_cmd does not see when
-       a phase's streams end. Gates close within 64 cycles with the queue
-       empty. The light-load ratio is 0.074 against the 0.15 limit
-       (``make tb-test``, test ``light_load``).
    * - Top-level formal properties
      - No proof yet that no valid reaches a gated unit (the concurrent
        assertion in ``ckd_top`` runs in every simulation) or that a

@@ -172,7 +172,7 @@ Results
      - 76,688 cycles
      - ``make tb-test``, ``case_full_band_uc1``
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
-     - 7.4 %
+     - 8.2 %
      - ``make tb-test``, ``light_load``
    * - Fixed-point model SINR against the float model (limit 0.5 dB)
      - 0.06 dB worst
