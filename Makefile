@@ -2,7 +2,7 @@ BUILD   ?= build
 export PYTHON := $(abspath build/pyenv)/bin/python
 TOP     := ckd_top
 TOP_F   := rtl/ckd_top.f
-JOBS    ?= $(shell nproc)
+export FLOW_HOME ?= /opt/orfs/flow
 
 UNIT_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)))
 
