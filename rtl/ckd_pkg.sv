@@ -453,6 +453,8 @@ package ckd_pkg;
     logic [RecordBits-1:0] data;
   } record_req_t;
 
+  // one-cycle pulses but idle; job_done marks the commit, record_error comes
+  // together with record_done when the record's response is an error
   typedef struct packed {
     logic job_done;
     logic write_error;
@@ -477,7 +479,8 @@ package ckd_pkg;
     logic last_of_job;
   } grid_t;
 
-  // dmrs to ls, one entry per grid entry of an estimation pass
+  // dmrs to ls, one entry per grid entry of an estimation pass; a DFT-s-OFDM
+  // pilot is seq_value, and its sign bits are zero
   typedef struct packed {
     logic present;
     logic neg_i;
