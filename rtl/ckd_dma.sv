@@ -346,7 +346,7 @@ module ckd_dma
   else $error("ckd_dma: more than MaxWrites writes outstanding");
 
   grid_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i || abort_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     grid_valid && !grid_ready |=> grid_valid && $stable(
       grid
   ))

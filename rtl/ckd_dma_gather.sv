@@ -582,22 +582,27 @@ module ckd_dma_gather
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q <= '0;
-      word_q <= '0;
-      out_valid_q <= 1'b0;
+      word_q  <= '0;
     end else if (clear) begin
       index_q <= '0;
-      word_q <= '0;
+      word_q  <= '0;
+    end else if (advance) begin
+      index_q <= segment_end ? '0 : index_q + 1'b1;
+      for (int unsigned a = 0; a < MaxAntennas; a++) begin
+        word_q[a] <= word[a] + 1'b1;
+      end
+    end
+  end
+
+  // an abort stops new entries but keeps offering the one already out, so the stream
+  // rule holds. the flush that ends the drain clears it if it was never taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else begin
-      if (advance) begin
-        index_q <= segment_end ? '0 : index_q + 1'b1;
-        for (int unsigned a = 0; a < MaxAntennas; a++) begin
-          word_q[a] <= word[a] + 1'b1;
-        end
-      end
-      if (out_free) begin
-        out_valid_q <= advance;
-      end
+    end else if (flush_i) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= advance;
     end
   end
 
@@ -623,13 +628,14 @@ module ckd_dma_gather
   assign grid_valid_o = out_valid_q;
   assign grid_o = out_q;
 
+  // the entry held through an abort does not keep the drain waiting on its consumer
   assign idle_o = !a_valid_q && !b_valid_q && !c_valid_q && !d_valid_q && !e_valid_q &&
       (segment_count == '0) && (span_count == '0) && (left_q == '0) && !burst_valid_q &&
-      (reserved_q == '0) && !(|lane_valid) && !(|read_pending_q) && !out_valid_q;
+      (reserved_q == '0) && !(|lane_valid) && !(|read_pending_q) && (!out_valid_q || abort_i);
 
 `ifndef SYNTHESIS
   grid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     grid_valid_o && !grid_ready_i |=> grid_valid_o && $stable(
       grid_o
   ))

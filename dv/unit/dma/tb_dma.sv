@@ -649,6 +649,28 @@ module tb_dma;
     end
   end
 
+  // a stalled grid entry stays until taken or flushed, aborts included
+  bit grid_stalled = 0;
+  bit grid_stalled_data = 0;
+  grid_t grid_stalled_value;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grid_stalled = 0;
+    end else begin
+      if (grid_stalled) begin
+        if (grid_stalled_data ? !grid_data_valid : !grid_est_valid)
+          fail($sformatf("grid valid dropped before it was taken, abort %0d", abort));
+        else if ((grid_stalled_data ? grid_data : grid_est) != grid_stalled_value)
+          fail($sformatf("grid entry changed before it was taken, abort %0d", abort));
+      end
+      grid_stalled = !flush &&
+          ((grid_est_valid && !grid_est_ready) || (grid_data_valid && !grid_data_ready));
+      grid_stalled_data = grid_data_valid;
+      grid_stalled_value = grid_data_valid ? grid_data : grid_est;
+    end
+  end
+
   // job setup
   typedef struct {
     int antennas_mask;
@@ -928,6 +950,7 @@ module tb_dma;
   // abort with bursts in flight, then a clean job on the same unit
   task automatic run_aborted_job(job_plan_t plan, int delay, string name);
     int waited;
+    int ready_rate;
     @(posedge clk);
     job <= job_from_plan(plan);
     @(posedge clk);
@@ -940,6 +963,19 @@ module tb_dma;
       waited++;
       if (waited > TimeoutCycles) begin
         fail($sformatf("%s: never had reads and writes in flight", name));
+        break;
+      end
+    end
+    // the consumers stop taking until the flush, so the abort meets a held grid entry
+    // and the drain must finish without it being taken
+    ready_rate = consumer_ready_rate;
+    consumer_ready_rate = 0;
+    waited = 0;
+    while (!grid_est_valid && !grid_data_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("%s: no grid entry before the abort", name));
         break;
       end
     end
@@ -964,7 +1000,11 @@ module tb_dma;
     if (writes_accepted != writes_completed) fail($sformatf("%s: idle with writes open", name));
     check_llr_images(0);
     pulse_flush();
+    @(posedge clk);
+    if (grid_est_valid || grid_data_valid)
+      fail($sformatf("%s: grid entry left after the flush", name));
     abort <= 1'b0;
+    consumer_ready_rate = ready_rate;
     grid_expect.delete();
     checking_grid = 1;
     clear_llr_regions();
