@@ -153,8 +153,9 @@ task automatic test_reset_solo();
   prepare_case(case_folder, ok);
   if (!ok) return;
   start_case();
-  wait_grid_reads(longint'($urandom_range(40, 2)), 50000);
-  wait_cycles($urandom_range(50, 0));
+  // the case issues only a few grid bursts, so the reset point is drawn in cycles after the first
+  wait_grid_reads(1, 50000);
+  wait_cycles($urandom_range(400, 0));
   note($sformatf("reset with %0d transactions outstanding", mem.outstanding()));
   apply_reset(3);
   wait_cycles(5);
