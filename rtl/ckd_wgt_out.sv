@@ -210,9 +210,10 @@ module ckd_wgt_out
       end
     end
 
+    // an unused layer gets zero, so its exponent never keeps a value from before the first job
     always_ff @(posedge clk_i) begin
-      if (run && job_i.layer_enable[l] && step == StepWidth'(WeightStep)) begin
-        e_q[l] <= 6'(7'sd40 + 7'(t_q) - 7'(sh_q[l]));
+      if (run && step == StepWidth'(WeightStep)) begin
+        e_q[l] <= job_i.layer_enable[l] ? 6'(7'sd40 + 7'(t_q) - 7'(sh_q[l])) : '0;
       end
     end
   end

@@ -16,20 +16,27 @@ BINARY  := $(BUILD)/obj_dir/Vtb_ckd_wgt
 
 .PHONY: test lint elab clean
 
+# a run is seed:layers of the first job:initial state (2 random, 1 all ones). The last run
+# starts with a one-layer job from all ones, so three layer lanes are unwritten at its first solve.
+RUNS    ?= $(foreach seed,$(SEEDS),$(seed):4:2) 4:1:1
+
 test: $(BINARY)
-	@for seed in $(SEEDS); do \
-	  echo "seed $$seed"; \
-	  $(PYTHON) wgt_ref.py gen --seed $$seed --jobs $(JOBS) \
-	    --stim $(BUILD)/stim_$$seed.txt --expect $(BUILD)/expect_$$seed.txt || exit 1; \
-	  rm -f $(BUILD)/got_$$seed.txt; \
-	  $(BINARY) +stim=$(BUILD)/stim_$$seed.txt +out=$(BUILD)/got_$$seed.txt \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 > $(BUILD)/sim_$$seed.log 2>&1; status=$$?; \
-	  grep '^tb:' $(BUILD)/sim_$$seed.log; tail -n 1 $(BUILD)/sim_$$seed.log; \
-	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $(BUILD)/sim_$$seed.log; then \
-	    echo "ckd_wgt bench failed with seed $$seed, see $(BUILD)/sim_$$seed.log"; exit 1; \
+	@for run in $(RUNS); do \
+	  seed=$${run%%:*}; rest=$${run#*:}; layers=$${rest%%:*}; state=$${rest#*:}; \
+	  name=$$seed; [ "$$layers:$$state" = "4:2" ] || name=$$seed.$$layers.$$state; \
+	  echo "seed $$seed, first job with $$layers layers, initial state $$state"; \
+	  $(PYTHON) wgt_ref.py gen --seed $$seed --jobs $(JOBS) --first-layers $$layers \
+	    --stim $(BUILD)/stim_$$name.txt --expect $(BUILD)/expect_$$name.txt || exit 1; \
+	  rm -f $(BUILD)/got_$$name.txt; \
+	  $(BINARY) +stim=$(BUILD)/stim_$$name.txt +out=$(BUILD)/got_$$name.txt \
+	    +verilator+seed+$$seed +verilator+rand+reset+$$state > $(BUILD)/sim_$$name.log 2>&1; \
+	  status=$$?; \
+	  grep '^tb:' $(BUILD)/sim_$$name.log; tail -n 1 $(BUILD)/sim_$$name.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $(BUILD)/sim_$$name.log; then \
+	    echo "ckd_wgt bench failed in run $$run, see $(BUILD)/sim_$$name.log"; exit 1; \
 	  fi; \
-	  $(PYTHON) wgt_ref.py check --seed $$seed --jobs $(JOBS) --expect $(BUILD)/expect_$$seed.txt \
-	    --got $(BUILD)/got_$$seed.txt || exit 1; \
+	  $(PYTHON) wgt_ref.py check --seed $$seed --jobs $(JOBS) --first-layers $$layers \
+	    --expect $(BUILD)/expect_$$name.txt --got $(BUILD)/got_$$name.txt || exit 1; \
 	done
 
 $(BINARY): $(SOURCES) $(BENCH) | $(BUILD)

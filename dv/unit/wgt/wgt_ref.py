@@ -280,11 +280,13 @@ KINDS = ["normal"] * 6 + ["high"] * 2 + ["rank", "zero", "saturated"]
 EDGE_KINDS = ["zero", "rank", "saturated", "high"]
 
 
-def make_job(rng, index):
+def make_job(rng, index, first_layers=4):
     na = int(rng.integers(1, 5))
     nl = int(rng.integers(1, na + 1))
     if index <= 1:
         na, nl = 4, 4
+    if index == 0:
+        nl = first_layers
     # every third job is a single-layer dft-s-ofdm job
     dfts = 1 if index % 3 == 2 else 0
     if dfts:
@@ -448,10 +450,11 @@ def main():
     parser.add_argument("--stim")
     parser.add_argument("--expect")
     parser.add_argument("--got")
+    parser.add_argument("--first-layers", type=int, default=4, choices=range(1, LAYERS + 1))
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     random.seed(args.seed)
-    jobs = [make_job(rng, i) for i in range(args.jobs)]
+    jobs = [make_job(rng, i, args.first_layers) for i in range(args.jobs)]
     lines = []
     solves = []
     for job in jobs:
