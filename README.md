@@ -65,9 +65,33 @@ Python 3.11 with NumPy.
 
 ## Features
 
-See doc/known_issues.rst for what does not work yet.
+- CP-OFDM jobs of 1 to 4 layers on 1 to 4 antennas, QPSK to 256QAM, DMRS
+  configuration types 1 and 2, single and double symbol, mapping types A and
+  B, additional positions 0 to 3, data in DMRS symbols, any PRB range of a
+  273-PRB carrier with any N_grid^start, packed grid rows.
+- Bit-exact DMRS generation (c_init with the CDM-group terms, Gold sequence
+  with GF(2) jump-ahead from CRB 0), timing-slope estimation and ramp removal,
+  FIR across pilots with edge sets, CFO per PRB, covariance per PRB group with
+  diagonal loading, MMSE-IRC weights from a block-floating-point LDL, bias
+  removal, max-log LLRs and per-layer SINR, RSRP, timing and CFO reports.
+- Descriptor and completion rings, a 16-entry job queue, validation with error
+  codes, slot sequencing, abort, bus and fatal errors, disable with rewind.
+- Per-unit clock gates that follow the job's phases, and enabled-cycle
+  counters.
+- The transform decoder (IDFT up to 3,240 points) and pi/2-BPSK demapping are
+  built and pass their unit benches, but DFT-s-OFDM jobs do not run yet
+  because the sequence pilots are not built.
+
+doc/known_issues.rst lists what does not work yet.
 
 ## Results
 
-Measured results are listed in doc/verification.rst with the make target that
-measured each one.
+| Figure | Value | Measured by |
+|---|---|---|
+| Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 76,688 cycles | `make tb-test`, `case_full_band_uc1` |
+| Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.2 % | `make tb-test`, `light_load` |
+| CP-OFDM LLRs and records against the fixed-point model | within 1 LSB on every case | `make tb-test` |
+| Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
+| ckd_wgt solve initiation interval, limit 32 cycles | 25 cycles | `make unit-test` |
+
+doc/verification.rst describes the tests.
