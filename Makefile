@@ -12,6 +12,7 @@ all: lint elab test
 
 include dv/model/Makefile.inc
 include dv/tb/Makefile.inc
+include syn/Makefile.inc
 
 # Verilator waivers with their reasons are in dv/lint/verilator.vlt, except
 # SYNCASYNCNET, waived because assertions name the asynchronous reset in

@@ -1,0 +1,31 @@
+# asap7 time unit is the picosecond
+set clk_period 2780
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+set clk_port [get_ports clk_i]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+set data_outputs [all_outputs]
+
+# port environment
+# a buffer of the library's smallest usable size drives every input
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+# four buffer inputs of load on every output, the same load abc is given
+set_load 3.898 $data_outputs
+
+# input delays
+# max: the interconnect launches from its own flops and spends up to 30% of the period on clock-to-q and wiring
+set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
+# min: the fastest launch is a bare clock-to-q of about 50 ps with no wire, which sets the hold margin at the first flop
+set_input_delay -min 50 -clock clk $data_inputs
+
+# output delays
+# max: the interconnect needs up to 30% of the period for wiring and the setup of its capture flop
+set_output_delay -max [expr {0.30 * $clk_period}] -clock clk $data_outputs
+# min: the capture flop's hold time of about 20 ps, with no wire delay credited
+set_output_delay -min -20 -clock clk $data_outputs
+
+# reset
+# rst_ni reaches only the asynchronous clear of the two-flop reset synchronizer,
+# whose release is retimed to clk, so the port has no timed relation to the clock.
+set_false_path -from [get_ports rst_ni]
