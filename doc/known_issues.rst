@@ -28,9 +28,12 @@ Features not built
        small-grid job completes within a bound.
    * - Coverage and mutation targets
      - ``make coverage`` and ``make mutants`` are not written yet.
-   * - Synthesis
-     - ``make synth`` is not in the repository yet; see doc/synthesis.rst
-       if present for a first run.
+   * - Synthesis and layout
+     - ``make synth`` runs, but the whole top level has not been synthesized
+       to the end, and ckd_wgt alone ran out of memory in abc. Ten units
+       synthesized alone meet 2.78 ns before placement (doc/synthesis.rst)
+       and hold 2.55 million cells, far past the size that the layout flow
+       can take whole, so ``make pnr`` does not exist yet.
 
 Failing tests
 -------------
