@@ -158,6 +158,40 @@ Each case in ``dv/tests/cases`` runs at the top level as ``case_<name>``.
    * - ``dfts_bpsk_qpsk``, ``dfts_low_snr``
      - DFT-s-OFDM jobs, the second at low SNR so that its LLRs are not clipped
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on reduced configurations. Each property is
+an immediate assertion in a wrapper under ``dv/formal`` and the same property
+is a concurrent assertion in the RTL. The proofs are not yet part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 48 28
+
+   * - Proof
+     - Property
+     - Depth and scope
+   * - ``dmrs_jump`` jump
+     - jump-ahead equals serial stepping for any x2 state
+     - start offsets below 64, bounded to depth 84, which completes every
+       offset in that range
+   * - ``dmrs_jump`` table
+     - stage 0 is one step and stage k+1 is stage k applied twice, for both
+       matrix tables
+     - unbounded (the map is linear, so the 31 unit vectors cover every state)
+   * - ``dma`` read
+     - one response per read burst and per ID, unexpected responses flagged
+       exactly, at most MaxReads outstanding, no 4 KB crossing
+     - unbounded (abc pdr); IdWidth 2, MaxReads 4, two antennas
+   * - ``dma`` write
+     - one response per write burst, unexpected responses flagged exactly, at
+       most MaxWrites outstanding, no 4 KB crossing
+     - unbounded (abc pdr); MaxWrites 2, one layer, 4-beat bursts
+   * - ``dma`` write order
+     - each LLR beat address written at most once per job, W never ahead of AW
+     - bounded to depth 14
+
 Results
 -------
 
