@@ -453,28 +453,33 @@ which is an odd integer from -(2^q - 1) to 2^q - 1. A constellation point is
 ``(level_I + j·level_Q) / sqrt(Nm)`` with Nm = 2, 10, 42, 170 for QPSK, 16QAM,
 64QAM and 256QAM.
 
-**Scaling.** Per layer and RE the sinr is combined with 1/Nm, and each
-component X of the equalized value (Q3.12) is taken to level units (Q5.10)::
+**Scaling.** Per layer and RE the sinr is combined with 1/Nm into a gain g,
+which is kept as a 12-bit mantissa mg and an exponent eg, and each component X
+of the equalized value (Q3.12) is taken to level units (Q5.10)::
 
-    gq = usat(rnd(sinr * Kn, 16), 24)
+    g  = sinr * Kn                                      (exact, 39 bits)
+    eg = bitlen(g) - 12,  mg = usat(shr(g, eg), 12)     for g >= 1
+    eg = 0,               mg = 0                        for g = 0
     U  = sat(rnd(X * Kq, 15), 16)
 
     Kn = 32768, 6554, 1560, 386                (round(2^16/Nm))
     Kq = 11585, 25905, 53090, 106811           (round(2^13·sqrt(Nm)))
 
-The values are listed for QPSK, 16QAM, 64QAM and 256QAM. gq keeps no fraction
-bits, so at low SINR the scale of the higher orders is coarse (for 256QAM at
-0 dB, gq is 2 where the exact value is 1.5).
+The values are listed for QPSK, 16QAM, 64QAM and 256QAM. mg lies in 2048 to
+4095 for g >= 1 (a rounding that reaches 4096 is clamped), and eg in -11 to 27,
+so the gain ``g * 2^-32 ~ mg * 2^(eg-32)`` keeps a relative error below 2^-12
+at every SINR.
 
 **Metric.** For bit c_j of a dimension, s0 and s1 are the levels nearest to U
 among those with c_j = 0 and c_j = 1 (a tie can take either, the metric is the
 same). Then::
 
     mt  = (s0 - s1) * (2*U - 1024*(s0 + s1))          (exact, 23 bits)
-    LLR = min(max(rnd(gq * mt, 16), -127), 127)
+    LLR = min(max(rnd(mg * mt, 32 - eg), -127), 127)
 
 mt is the difference of the squared distances to the two nearest levels in
-units of 2^-10.
+units of 2^-10. The product ``mg * mt`` is exact in 35 bits and the shift
+32 - eg lies in 5 to 43.
 
 **pi/2-BPSK.** The one bit of symbol i is carried on (1 + j)/sqrt(2) rotated by
 i·π/2, where i is the index of the symbol in the layer's codeword. For odd i the
