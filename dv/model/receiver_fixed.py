@@ -525,10 +525,25 @@ def _metric(u, q):
     return out
 
 
+def llr_gain(sinr, nm):
+    """Mantissa mg and exponent eg of g = sinr * Kn, so that g ~ mg * 2^eg."""
+    g = np.asarray(sinr, dtype=np.int64) * KN[nm]
+    eg = np.frexp(g.astype(np.float64))[1].astype(np.int64) - 12
+    mg = fx.usat(shr(g, eg), 12)
+    zero = g == 0
+    return np.where(zero, 0, mg), np.where(zero, 0, eg)
+
+
+def llr_scale(mg, eg, mt):
+    shift = 32 - eg
+    value = (mg * mt + (np.int64(1) << (shift - 1))) >> shift
+    return np.clip(value, -127, 127)
+
+
 def llr_layer(xr, xi, sinr, qm):
     """Q5.2 LLRs [re, bit] of one layer."""
     nm = NM[qm]
-    gq = fx.usat(rnd(sinr.astype(np.int64) * KN[nm], 16), 24)
+    mg, eg = llr_gain(sinr, nm)
     if qm == 1:
         odd = (np.arange(len(xr)) % 2) == 1
         ar = np.where(odd, xi, xr)
@@ -536,7 +551,7 @@ def llr_layer(xr, xi, sinr, qm):
         ur = sat(rnd(ar * KQ[nm], 15), 16)
         ui = sat(rnd(ai * KQ[nm], 15), 16)
         mt = 4 * (ur + ui)
-        return np.clip(rnd(gq * mt, 16), -127, 127)[:, None]
+        return llr_scale(mg, eg, mt)[:, None]
     q = max(1, qm // 2)
     ur = sat(rnd(xr * KQ[nm], 15), 16)
     ui = sat(rnd(xi * KQ[nm], 15), 16)
@@ -544,8 +559,8 @@ def llr_layer(xr, xi, sinr, qm):
     mq = _metric(ui, q)
     out = np.zeros((len(xr), qm), dtype=np.int64)
     for j in range(q):
-        out[:, 2 * j] = np.clip(rnd(gq * mi[j], 16), -127, 127)
-        out[:, 2 * j + 1] = np.clip(rnd(gq * mq[j], 16), -127, 127)
+        out[:, 2 * j] = llr_scale(mg, eg, mi[j])
+        out[:, 2 * j + 1] = llr_scale(mg, eg, mq[j])
     return out
 
 

@@ -32,10 +32,9 @@ def test_llr_fixed_against_exact():
         fixed = rf.llr_layer(xr, xi, sinr_q, qm)
         exact = receiver.llr_layer((xr + 1j * xi) / 2 ** 12, sinr_q / 256, qm)
         exact = np.clip(exact, -127, 127)
-        # gq keeps no fraction bits, so its rounding scales the whole LLR by up to half an LSB
-        # of gq; the bound follows from that and from the final rounding
-        gq = np.floor(sinr_q * rf.KN[rf.NM[qm]] / 2 ** 16 + 0.5)
-        bound = 1.0 + np.abs(exact) * 0.5 / np.maximum(gq, 1)[:, None]
+        # the gain mantissa is within 2^-12 of the exact gain, and the level units and the
+        # final rounding add about one LSB
+        bound = 1.0 + np.abs(exact) * 2.0 ** -11
         assert np.all(np.abs(fixed - exact) <= bound), qm
 
 
