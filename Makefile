@@ -50,8 +50,9 @@ elab:
 unit-test: model-deps
 	@dv/run_suite.sh $(UNIT_DIRS)
 
-test: model-deps
-	@dv/run_suite.sh tb-test model-test $(UNIT_DIRS)
+# the testbench is built before the suite because tb-test and accuracy-test run side by side
+test: model-deps tb-build
+	@dv/run_suite.sh tb-test accuracy-test model-test $(UNIT_DIRS)
 
 FORMAL_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/formal/*/Makefile)))
 

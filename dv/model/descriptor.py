@@ -209,6 +209,24 @@ def pack_record(record):
     return value.to_bytes(RECORD_BYTES, "little")
 
 
+
+def _signed16(value):
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def unpack_record(data):
+    value = int.from_bytes(bytes(data[:RECORD_BYTES]), "little")
+    record = {name: _get(value, _RECORD_MAP, name)
+              for name in ("tag", "status", "error", "ring_index", "slot_seq", "end_of_slot",
+                           "job_cycles")}
+    counts = _get(value, _RECORD_MAP, "llr_bytes")
+    record["bytes"] = [(counts >> (32 * i)) & 0xFFFFFFFF for i in range(MAX_STREAMS)]
+    report = _get(value, _RECORD_MAP, "report")
+    for j, key in enumerate(("sinr", "rsrp", "timing", "cfo")):
+        record[key] = [_signed16((report >> (64 * index + 16 * j)) & 0xFFFF)
+                       for index in range(MAX_LAYERS)]
+    return record
+
 def is_dft_size(prbs):
     n = prbs
     for factor in (2, 3, 5):

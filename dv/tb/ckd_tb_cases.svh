@@ -108,6 +108,24 @@ task automatic read_counters(output longint unsigned gated_cycles);
   note(line);
 endtask
 
+// records and written LLR beats as the memory model holds them, for +DUMP=<file>
+function automatic void dump_case();
+  string path;
+  int file;
+  if (!$value$plusargs("DUMP=%s", path)) return;
+  file = $fopen(path, "w");
+  if (file == 0) begin
+    fail($sformatf("cannot open %s", path));
+    return;
+  end
+  foreach (records[j]) $fdisplay(file, "record %0d %h", j, records[j]);
+  foreach (mem.image.written_mask[key])
+  $fdisplay(
+      file, "llr %h %h %h", key * BeatBytes, mem.image.written_mask[key], mem.image.beats[key]
+  );
+  $fclose(file);
+endfunction
+
 task automatic finish_case(output longint unsigned gated_cycles);
 
   collect_records(active_case.jobs, int'(budget));
@@ -116,6 +134,7 @@ task automatic finish_case(output longint unsigned gated_cycles);
   check_case_records();
   mem.image.check_llr(expected_llr);
   check_pilots();
+  dump_case();
 endtask
 
 task automatic test_case();

@@ -72,6 +72,7 @@ def test_record_offsets():
     assert _word(raw, 0x20) == 0xFFFF | 5 << 16
     assert _word(raw, 0x28 + 4) == 10 | 14 << 16
     assert _word(raw, 0x38 + 4) == 12 | 0xFFF0 << 16
+    assert descriptor.unpack_record(raw) == record
 
 
 def _base_job():

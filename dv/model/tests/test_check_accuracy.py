@@ -1,0 +1,82 @@
+import json
+import pathlib
+
+import numpy as np
+
+import check_accuracy
+import descriptor
+import gen_accuracy
+import gen_cases
+import model
+
+ACCURACY = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "accuracy"
+
+
+def _write_case(folder, snr_db):
+    definition = json.loads((ACCURACY / "two_layers.json").read_text())
+    case = gen_accuracy.variant(definition, snr_db, prbs=4)
+    memory, config, seed = gen_cases.build_case(case)
+    outcome = model.run(memory, config)
+    gen_cases.write_case(folder, memory, config, seed, outcome)
+    np.savez_compressed(folder / "float.npz",
+                        **gen_accuracy.float_results(memory, outcome, seed, snr_db))
+    return outcome
+
+
+def _dump(folder, outcome, change=None):
+    lines = []
+    for index, record in enumerate(outcome.records):
+        raw = int.from_bytes(descriptor.pack_record(record), "little")
+        lines.append(f"record {index} {raw:0128x}")
+    for beat, (content, mask) in sorted(outcome.llr.beats.items()):
+        data = bytearray(content)
+        if change:
+            beat, data, mask = change(beat, data, mask)
+        lines.append(f"llr {beat:016x} {mask:08x} {int.from_bytes(bytes(data), 'little'):064x}")
+    (folder / check_accuracy.DUMP).write_text("\n".join(lines) + "\n")
+
+
+def test_model_image_passes(tmp_path):
+    outcome = _write_case(tmp_path, 20)
+    _dump(tmp_path, outcome)
+    rows, incomplete, failures = check_accuracy.check_case(tmp_path)
+    assert not incomplete and not failures
+    assert len(rows) == 2 and all(r["held"] for r in rows)
+    for r in rows:
+        assert r["sinr_rtl"] == outcome.records[0]["sinr"][r["layer"]] / 256
+
+
+def test_magnitude_ratio_of_the_model_image(tmp_path):
+    outcome = _write_case(tmp_path, 0)
+    _dump(tmp_path, outcome)
+    rows, _, _ = check_accuracy.check_case(tmp_path)
+    for r in rows:
+        assert r["inside"] > 1000
+        assert 0.95 < r["rtl_magnitude"] / r["float_magnitude"] < 1.05
+    table = check_accuracy.ratio_table(rows)
+    assert table[table.index("   * - 16QAM") + 1].startswith("     - 0.9") or \
+        table[table.index("   * - 16QAM") + 1].startswith("     - 1.0")
+
+
+def test_flipped_signs_missing_bytes_and_sinr_fail(tmp_path):
+    outcome = _write_case(tmp_path, 20)
+
+    def negate(beat, data, mask):
+        return beat, bytearray((-np.frombuffer(bytes(data), dtype=np.int8)).astype(np.int8)
+                               .tobytes()), mask
+    _dump(tmp_path, outcome, negate)
+    _, _, failures = check_accuracy.check_case(tmp_path)
+    assert any("sign agreement" in f for f in failures)
+
+    _dump(tmp_path, outcome, lambda beat, data, mask: (beat, data, mask & ~1))
+    _, incomplete, _ = check_accuracy.check_case(tmp_path)
+    assert any("not written" in f for f in incomplete)
+
+    outcome.records[0]["sinr"][1] += 200
+    _dump(tmp_path, outcome)
+    _, _, failures = check_accuracy.check_case(tmp_path)
+    assert any("layer 1: SINR" in f for f in failures)
+
+    (tmp_path / check_accuracy.DUMP).unlink()
+    _, incomplete, _ = check_accuracy.check_case(tmp_path)
+    assert incomplete
