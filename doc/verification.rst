@@ -25,12 +25,15 @@ Levels
    * - Model
      - pytest of the model itself: Gold sequence against py3gpp's
        pseudo-random sequence (including N_ID 65535 at slot 19 symbol 13 with
-       λ = 1 and the largest CRB), position table entries typed from
-       TS 38.211, c_init corner cases, descriptor and validation codes, the
-       shared operators, the transform decoder against numpy.fft, fixed
-       against float accuracy (SINR within 0.5 dB, LLR sign agreement of
-       99.5 % where the raw BER is below 1 %) for 2 and 4 layers at 0 to
-       30 dB with timing and frequency offsets, DR-4 and DR-13 checks
+       λ = 1 and the largest CRB), the whole DMRS position table against the
+       rules of TS 38.211 section 6.4.1.1.3, c_init corner cases, descriptor
+       and validation codes, the shared operators, the LLR gain mantissa and
+       exponent against a direct reading of the numerics chapter at its
+       edges, the transform decoder against numpy.fft, fixed against float
+       accuracy (SINR within 0.5 dB, LLR sign agreement of 99.5 % where the
+       raw BER is below 1 %) for 2 and 4 layers at 0 to 30 dB with timing and
+       frequency offsets, DR-4 and DR-13 checks, and the accuracy checker on
+       images with planted faults
      - ``make model-test``
    * - Unit benches
      - one Verilator bench per unit in ``dv/unit``: leaf library, ckd_cmd,
@@ -44,12 +47,17 @@ Levels
        injection on every channel, firmware driver over AXI4-Lite, LLR image
        and record checkers, pilot monitor, directed tests and every model case
      - ``make tb-test``
+   * - Accuracy
+     - use case 2 channels through the RTL at the top level, LLR image and
+       records held to the double-precision model
+     - ``make accuracy-test``, ``make accuracy``, ``make llr-ratio``
    * - Formal
      - SymbiYosys: ckd_dmrs jump-ahead against serial stepping; ckd_dma burst
        accounting and write-once
      - ``make formal``
 
-``make test`` runs the model tests, every unit bench and the top-level tests.
+``make test`` runs the model tests, every unit bench, the top-level tests and
+``make accuracy-test``.
 Assertions are on in every simulation, including the assertion in
 ``ckd_top`` that a valid stream never meets a gated consumer (DR-1).
 
@@ -158,6 +166,85 @@ Each case in ``dv/tests/cases`` runs at the top level as ``case_<name>``.
    * - ``dfts_bpsk_qpsk``, ``dfts_low_snr``
      - DFT-s-OFDM jobs, the second at low SNR so that its LLRs are not clipped
 
+Accuracy through the RTL
+------------------------
+
+The channels of ``dv/tests/cases/accuracy`` run at the top level as model
+cases. ``two_layers`` carries two 16QAM layers in one CDM group and
+``four_layers`` four 64QAM layers in two groups, both on four antennas with a
+four-tap delay line over 160 ns, timing offsets of up to 500 ns and frequency
+offsets of up to 400 Hz per layer. ``dv/model/gen_accuracy.py`` writes each SNR
+point as a case folder and adds the double-precision model's LLRs, its SINR
+report and the sent bits. The testbench runs the case with ``+DUMP=<file>``,
+which writes the completion records and every LLR beat as the memory model
+holds them at the end of the case. ``dv/model/check_accuracy.py`` holds that
+output to the float model:
+
+* where the float model's raw bit error rate of a layer is below 1 %, the sign
+  of the RTL's LLR agrees with the float model's on at least 99.5 % of the
+  layer's bits (an LLR of zero counts as positive);
+* the SINR that the record reports for each layer is within 0.5 dB of the
+  float model's.
+
+The testbench's own checks against the fixed-point model also apply to these
+cases, and a case fails when they fail.
+
+.. list-table:: Accuracy sweeps
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Target
+     - SNR points and channels
+     - Size
+   * - ``make accuracy-test`` (CI)
+     - 0, 10, 20 and 30 dB, both channels
+     - 24 PRBs, one channel draw, about 15 s
+   * - ``make accuracy``
+     - 0 to 30 dB in steps of 2 dB, both channels
+     - 96 PRBs, three channel draws, about 6 minutes
+   * - ``make llr-ratio``
+     - 0, 10 and 20 dB, the two-layer channel with each of QPSK, 16QAM, 64QAM
+       and 256QAM
+     - 24 PRBs, one channel draw
+
+The LLR magnitude ratio is the sum of the RTL's LLR magnitudes over the sum of
+the float model's, over both layers and over the bits whose float LLR lies
+inside ±127, because the float model does not clamp. At 20 dB every QPSK LLR
+of the float model lies beyond the 8-bit range, so no ratio can be seen there.
+
+.. list-table:: RTL LLR magnitude over the float model's, with the LLRs counted (``make llr-ratio``)
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Modulation
+     - 0 dB
+     - 10 dB
+     - 20 dB
+   * - QPSK
+     - 1.001 (13824 LLRs)
+     - 1.000 (903 LLRs)
+     - no unclipped LLR
+   * - 16QAM
+     - 1.001 (27645 LLRs)
+     - 1.000 (19741 LLRs)
+     - 0.996 (426 LLRs)
+   * - 64QAM
+     - 0.997 (41472 LLRs)
+     - 0.999 (35666 LLRs)
+     - 0.999 (14985 LLRs)
+   * - 256QAM
+     - 0.994 (55296 LLRs)
+     - 1.002 (47033 LLRs)
+     - 0.998 (27533 LLRs)
+
+The ratio table and the figures in the results below were measured on RTL
+whose ckd_llr still forms the integer gain ``gq = usat(rnd(sinr * Kn, 16),
+24)`` instead of the 12-bit mantissa and exponent of the numerics chapter, and
+are to be measured again with that gain. In the same runs the testbench's
+fixed-point comparison failed for that reason on 3 of the 4 ``four_layers``
+points of ``make accuracy-test`` and on 36 of its 48 in ``make accuracy``, with
+LLRs 2 to 3 LSB apart, while every record matched.
+
 Formal proofs
 -------------
 
@@ -211,6 +298,20 @@ Results
    * - Fixed-point model SINR against the float model (limit 0.5 dB)
      - 0.06 dB worst
      - ``make model-test``
+   * - RTL SINR report against the float model (limit 0.5 dB)
+     - 0.08 dB worst of 24 layers
+     - ``make accuracy-test``
+   * - RTL SINR report against the float model (limit 0.5 dB)
+     - 0.10 dB worst of 288 layers
+     - ``make accuracy``
+   * - RTL LLR sign agreement with the float model where the raw BER is below
+       1 % (limit 99.5 %)
+     - 99.96 % lowest of 5 layers
+     - ``make accuracy-test``
+   * - RTL LLR sign agreement with the float model where the raw BER is below
+       1 % (limit 99.5 %)
+     - 99.93 % lowest of 73 layers
+     - ``make accuracy``
    * - ckd_wgt initiation interval (limit 32 cycles)
      - 25 cycles
      - ``make unit-test``, ``dv/unit/wgt``
@@ -221,5 +322,7 @@ Not yet run or written
 ``make coverage`` and ``make mutants`` do not exist yet, so line, branch and
 cover-point coverage has not been measured and no mutation table has been
 drawn. The formal properties "no valid reaches a gated unit" and "a small-grid
-job completes within a bound" are not written. The accuracy cases with two and
-four layers at 0 to 30 dB run in the model only, not through the RTL.
+job completes within a bound" are not written. The accuracy sweeps use only the
+two channels of ``dv/tests/cases/accuracy``. The four-layer channel keeps a raw
+bit error rate of 1 % to 3 % on most layers even at 30 dB, so the sign
+agreement limit applies to only 13 of its 192 layers in ``make accuracy``.
