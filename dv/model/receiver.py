@@ -134,8 +134,10 @@ def run(job, y, coefficients, sequences=None, mode="float"):
         llrs[sym.index] = [llr_layer(x[l], sinr[s, prbs, l], job.layers[l].qm)
                            for l in range(nl)]
 
+    # the mean runs over the segments that data symbols use, as in the fixed-point model
+    segments = sorted({sym.position for sym in lay.data_symbols()})
     report = {
-        "sinr": [10 * np.log10(max(np.mean(sinr[:, :, l]), 1e-30)) for l in range(nl)],
+        "sinr": [10 * np.log10(max(np.mean(sinr[segments, :, l]), 1e-30)) for l in range(nl)],
         "rsrp": [10 * np.log10(max(rsrp_sum[l] / (n * npos * na), 1e-30) * 2 / 2 ** 30)
                  for l in range(nl)],
         "timing": [-slope[l] * 2 ** 16 for l in range(nl)],
