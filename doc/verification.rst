@@ -201,7 +201,7 @@ cases, and a case fails when they fail.
      - 24 PRBs, one channel draw, about 15 s
    * - ``make accuracy``
      - 0 to 30 dB in steps of 2 dB, both channels
-     - 96 PRBs, three channel draws, about 6 minutes
+     - 96 PRBs, three channel draws, about 8 minutes
    * - ``make llr-ratio``
      - 0, 10 and 20 dB, the two-layer channel with each of QPSK, 16QAM, 64QAM
        and 256QAM
