@@ -50,9 +50,12 @@ elab:
 unit-test: model-deps
 	@dv/run_suite.sh $(UNIT_DIRS)
 
-# the testbench is built before the suite because tb-test and accuracy-test run side by side
-test: model-deps tb-build
-	@dv/run_suite.sh tb-test accuracy-test model-test $(UNIT_DIRS)
+test: model-deps
+	@dv/run_suite.sh tb-all model-test $(UNIT_DIRS)
+
+# one suite item, so the testbench is built once for both
+.PHONY: tb-all
+tb-all: tb-test accuracy-test
 
 FORMAL_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/formal/*/Makefile)))
 
