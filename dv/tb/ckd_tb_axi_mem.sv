@@ -23,6 +23,7 @@ module ckd_tb_axi_mem
     int len;
     longint unsigned ready_cycle;
     logic [1:0] resp;
+    bit held;
   } read_txn_t;
 
   typedef struct {
@@ -59,6 +60,8 @@ module ckd_tb_axi_mem
   int latency_max = 40;
   logic [NumIds-1:0] hold_read_ids = '0;
   bit hold_writes = 0;
+  // grid bursts that reach this beat count of the job are held until release_holds
+  longint unsigned hold_grid_from = '1;
   error_rule_t error_rules[$];
 
   // write monitor state
@@ -75,6 +78,14 @@ module ckd_tb_axi_mem
   longint unsigned last_write_response_cycle = 0;
   longint unsigned grid_read_count = 0;
   longint unsigned desc_read_count = 0;
+  longint unsigned seq_read_count = 0;
+  longint unsigned grid_beats_requested = 0;
+  // cycle in which ARVALID of each grid read rose
+  longint unsigned grid_read_starts[$];
+  longint unsigned ar_start_cycle = 0;
+  bit ar_waiting = 0;
+  // ring index of every record, in the order the records were written
+  int record_order[$];
   time read_error_time = 0;
   longint unsigned llr_bytes_written = 0;
 
@@ -90,6 +101,7 @@ module ckd_tb_axi_mem
   bit read_busy = 0;
   int read_beat = 0;
   int reads_outstanding = 0;
+  int reads_outstanding_by_id[NumIds];
   bit b_spurious = 0;
   int writes_outstanding = 0;
 
@@ -132,6 +144,26 @@ module ckd_tb_axi_mem
     current_job = 0;
     record_count = 0;
     llr_bytes_written = 0;
+    grid_beats_requested = 0;
+    grid_read_starts.delete();
+    record_order.delete();
+  endfunction
+
+  function automatic void release_holds();
+    hold_read_ids = '0;
+    hold_writes = 0;
+    hold_grid_from = '1;
+    foreach (read_queue[id]) foreach (read_queue[id][i]) read_queue[id][i].held = 0;
+  endfunction
+
+  function automatic int reads_in_flight(int id);
+    return reads_outstanding_by_id[id];
+  endfunction
+
+  function automatic int held_reads();
+    int count = 0;
+    foreach (read_queue[id]) foreach (read_queue[id][i]) count += int'(read_queue[id][i].held);
+    return count;
   endfunction
 
   function automatic void send_unexpected_write_response(logic [AxiIdWidth-1:0] id);
@@ -151,6 +183,7 @@ module ckd_tb_axi_mem
     entry.len = 0;
     entry.ready_cycle = cycle;
     entry.resp = RespOkay;
+    entry.held = 0;
     spurious_reads.push_back(entry);
   endfunction
 
@@ -275,15 +308,19 @@ module ckd_tb_axi_mem
       w_last_queue.delete();
       b_queue.delete();
       spurious_reads.delete();
+      ar_waiting = 0;
       read_busy = 0;
       read_beat = 0;
       reads_outstanding = 0;
+      foreach (reads_outstanding_by_id[id]) reads_outstanding_by_id[id] = 0;
       writes_outstanding = 0;
     end else begin
       axi_rsp_t next;
       next = rsp;
 
       // read address
+      if (axi_req_i.ar_valid && !ar_waiting) ar_start_cycle = cycle;
+      ar_waiting = axi_req_i.ar_valid && !rsp.ar_ready;
       if (axi_req_i.ar_valid && rsp.ar_ready) begin
         read_txn_t txn;
         check_burst("AR", axi_req_i.ar);
@@ -292,6 +329,13 @@ module ckd_tb_axi_mem
         txn.len = int'(axi_req_i.ar.len);
         txn.ready_cycle = cycle + latency();
         txn.resp = match_error(txn.addr, txn.len + 1, 0);
+        txn.held = 0;
+        if (txn.id == AxiIdWidth'(ReadIdGrid)) begin
+          grid_read_starts.push_back(ar_start_cycle);
+          txn.held = grid_beats_requested + longint'(txn.len) + 1 > hold_grid_from;
+          grid_beats_requested += longint'(txn.len) + 1;
+        end
+        if (txn.id == AxiIdWidth'(ReadIdSeq)) seq_read_count++;
         if (txn.id == AxiIdWidth'(ReadIdDesc)) desc_read_count++;
         else begin
           grid_read_count++;
@@ -304,6 +348,7 @@ module ckd_tb_axi_mem
         end
         read_queue[txn.id].push_back(txn);
         reads_outstanding++;
+        reads_outstanding_by_id[txn.id]++;
         if (reads_outstanding > int'(MaxReads))
           fail($sformatf("%0d reads outstanding, above %0d", reads_outstanding, MaxReads));
       end
@@ -313,7 +358,10 @@ module ckd_tb_axi_mem
       if (rsp.r_valid && axi_req_i.r_ready) begin
         if (rsp.r.resp != RespOkay && read_beat == 0 && read_busy) read_error_time = $time;
         if (rsp.r.last) begin
-          if (read_busy) reads_outstanding--;
+          if (read_busy) begin
+            reads_outstanding--;
+            reads_outstanding_by_id[read_active.id]--;
+          end
           read_busy = 0;
         end else begin
           read_beat++;
@@ -335,7 +383,7 @@ module ckd_tb_axi_mem
             ready_ids.delete();
             for (int id = 0; id < NumIds; id++) begin
               if (!hold_read_ids[id] && read_queue[id].size() > 0 &&
-                  read_queue[id][0].ready_cycle <= cycle)
+                  !read_queue[id][0].held && read_queue[id][0].ready_cycle <= cycle)
                 ready_ids.push_back(id);
             end
             if (ready_ids.size() > 0) begin
@@ -426,6 +474,9 @@ module ckd_tb_axi_mem
           // the burst that ends on the second beat of an entry finishes the record
           if (done.is_record && done.resp == RespOkay &&
               (beat_addr - cring_base) % RecordBytes == RecordBytes - BeatBytes) begin
+            record_t written;
+            written = image.get_record(cring_base, int'((beat_addr - cring_base) / RecordBytes));
+            record_order.push_back(int'(written.ring_index));
             record_count++;
             current_job++;
           end

@@ -34,6 +34,10 @@ function automatic bit load_llr(string folder);
   return 1;
 endfunction
 
+function automatic desc_t case_desc(int job);
+  return mem.image.get_desc(active_case.dring_base, job % (2 ** active_case.dring_log2));
+endfunction
+
 task automatic prepare_case(string folder, output bit ok);
 
   ok = 0;
@@ -51,6 +55,7 @@ task automatic prepare_case(string folder, output bit ok);
          "%0d jobs do not fit a ring of %0d", active_case.jobs, 2 ** active_case.dring_log2));
     return;
   end
+  for (int j = 0; j < active_case.jobs; j++) pilots.load_sequences(j, case_desc(j), mem.image);
   ok = 1;
 endtask
 
@@ -87,12 +92,37 @@ task automatic check_case_records();
          "job %0d: %s in %0d cycles", j, status_name(records[j].status), records[j].job_cycles));
   end
   check_irq_causes(causes);
+  check_record_order(active_case.jobs);
 endtask
+
+// completions in queue order, as the memory model saw the records written
+function automatic void check_record_order(int count);
+  if (mem.record_order.size() != count)
+    fail($sformatf("%0d records written, expected %0d", mem.record_order.size(), count));
+  foreach (mem.record_order[i]) begin
+    if (mem.record_order[i] != i % fw_dring_size) begin
+      fail($sformatf(
+           "record %0d written for ring index %0d, expected %0d: completions out of queue order",
+           i,
+           mem.record_order[i],
+           i % fw_dring_size
+           ));
+      break;
+    end
+  end
+endfunction
 
 task automatic check_pilots();
 
-  if (pilots.index != pilots.expected.size())
-    fail($sformatf("%0d pilot transfers, expected %0d", pilots.index, pilots.expected.size()));
+  foreach (pilots.expected[job]) begin
+    if (pilots.delivered(job) != pilots.expected_count(job))
+      fail($sformatf(
+           "job %0d: %0d pilot transfers, expected %0d",
+           job,
+           pilots.delivered(job),
+           pilots.expected_count(job)
+           ));
+  end
 endtask
 
 task automatic read_counters(output longint unsigned gated_cycles);
@@ -159,7 +189,7 @@ task automatic test_reset_solo();
   note($sformatf("reset with %0d transactions outstanding", mem.outstanding()));
   apply_reset(3);
   wait_cycles(5);
-  pilots.index = 0;
+  pilots.restart(0);
   start_case();
   finish_case(gated_cycles);
 endtask
@@ -239,7 +269,7 @@ task automatic test_abort_commit();
   wait_idle();
 
   // every write response back and the record held off, so the job has committed
-  pilots.index = 0;
+  pilots.restart(0);
   start_case();
   wait_llr_written(total);
   mem.ready_percent = 0;

@@ -31,13 +31,16 @@ DIRECTED = [
     ("gates_idle", [1]),
 ]
 
-# tests built on model cases: name, test, case, second case
+# tests built on model cases: name, test, case, second case, seeds
 CASE_TESTS = [
-    ("reset_solo", "reset_solo", "cp_qpsk_type_a", None),
-    ("coef_job", "coef_job", "cp_qpsk_type_a", None),
-    ("light_load", "light_load", "full_band_uc1", "light_qpsk_24prb"),
-    ("abort_commit", "abort_commit", "cp_qpsk_type_a", None),
-    ("disable_running", "disable_running", "back_to_back", None),
+    ("reset_solo", "reset_solo", "cp_qpsk_type_a", None, [1]),
+    ("coef_job", "coef_job", "cp_qpsk_type_a", None, [1]),
+    ("light_load", "light_load", "full_band_uc1", "light_qpsk_24prb", [1]),
+    ("abort_commit", "abort_commit", "cp_qpsk_type_a", None, [1]),
+    ("disable_running", "disable_running", "back_to_back", None, [1]),
+    ("abort_in_flight", "abort_in_flight", "abort_full_band", None, [1, 2]),
+    ("abort_in_flight_dfts", "abort_in_flight", "abort_dfts", None, [1]),
+    ("seq_read_error", "seq_read_error", "dfts_back_to_back", None, [1]),
 ]
 
 # cycle limits per job from the use cases, checked against the record's job_cycles
@@ -133,15 +136,16 @@ def main():
         if folder.name in JOB_CYCLE_LIMITS:
             args.append(f"+MAX_JOB_CYCLES={JOB_CYCLE_LIMITS[folder.name]}")
         runs.append((f"case_{folder.name}", args))
-    for name, test, first, second in CASE_TESTS:
-        args = ["+TEST=" + test, f"+CASE={options.cases / first}", f"+SEED={CASE_SEED}",
-                f"+verilator+seed+{CASE_SEED}"]
-        jobs = case_jobs(options.cases / first) or 1
-        if second:
-            args.append(f"+CASE2={options.cases / second}")
-            jobs += case_jobs(options.cases / second) or 1
-        args.append(f"+BUDGET={BASE_CYCLES + 2 * CYCLES_PER_JOB * jobs}")
-        runs.append((name, args))
+    for name, test, first, second, seeds in CASE_TESTS:
+        for seed in seeds:
+            args = ["+TEST=" + test, f"+CASE={options.cases / first}", f"+SEED={seed}",
+                    f"+verilator+seed+{seed}"]
+            jobs = case_jobs(options.cases / first) or 1
+            if second:
+                args.append(f"+CASE2={options.cases / second}")
+                jobs += case_jobs(options.cases / second) or 1
+            args.append(f"+BUDGET={BASE_CYCLES + 2 * CYCLES_PER_JOB * jobs}")
+            runs.append((name if len(seeds) == 1 else f"{name}.{seed}", args))
 
     if options.only:
         runs = [r for r in runs if re.search(options.only, r[0])]

@@ -324,6 +324,7 @@ module tb_top;
 
   `include "ckd_tb_tests.svh"
   `include "ckd_tb_cases.svh"
+  `include "ckd_tb_abort.svh"
 
   // a reset synchronizer that starts at zero never gives the flops behind it a reset
   // edge, and gated flops would keep their random state, so the block runs a few cycles
@@ -375,6 +376,8 @@ module tb_top;
         "light_load": test_light_load();
         "abort_commit": test_abort_commit();
         "disable_running": test_disable_running();
+        "abort_in_flight": test_abort_in_flight();
+        "seq_read_error": test_seq_read_error();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
