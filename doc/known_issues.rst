@@ -17,10 +17,9 @@ Features not built
    * - DFT-s-OFDM sequence pilots
      - The sequence-RAM path of ckd_dmrs and the sequence reads of ckd_dma
        are not built. ckd_dmrs ties the sequence-fill ready high and emits
-       QPSK signs, so DFT-s-OFDM jobs use wrong pilots. The top-level cases
-       ``case_dfts_bpsk_qpsk``, ``case_dfts_low_snr`` and
-       ``case_mixed_slot_16`` fail on the first pilot. The DR-10 test is not
-       written. ckd_tdec, the DFT-s-OFDM parts of ckd_eq, ckd_wgt, ckd_cov
+       QPSK signs, so DFT-s-OFDM jobs use wrong pilots and every top-level
+       test with a DFT-s-OFDM job fails (see `Failing tests`_). The DR-10
+       test is not written. ckd_tdec, the DFT-s-OFDM parts of ckd_eq, ckd_wgt, ckd_cov
        and ckd_llr are built and pass their unit benches.
    * - Top-level formal properties
      - No proof yet that no valid reaches a gated unit (the concurrent
@@ -44,8 +43,14 @@ Failing tests
 
    * - Test
      - Failure
-   * - ``case_dfts_bpsk_qpsk``, ``case_dfts_low_snr``, ``case_mixed_slot_16``
-     - DFT-s-OFDM pilots, see above.
+   * - ``case_dfts_bpsk_qpsk``, ``case_dfts_low_snr``, ``case_mixed_slot_16``,
+       ``case_dfts_sizes``, ``case_dfts_3240``, ``case_dfts_back_to_back``,
+       ``case_abort_dfts``, ``abort_in_flight_dfts``
+     - DFT-s-OFDM pilots, see above. They fail on the first DFT-s-OFDM pilot,
+       which carries QPSK sign bits and a zero value.
+   * - ``seq_read_error``
+     - No sequence read is issued, so the injected error response is never
+       returned and the DFT-s-OFDM job ends OK instead of BUS_ERROR.
 
 Weaknesses
 ----------

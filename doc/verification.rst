@@ -63,8 +63,22 @@ can be injected. Monitors fail a test on a write outside the running job's
 LLR regions and the completion ring, on an LLR byte written twice in a job, on
 a burst that crosses 4 KB and on any grid read of a job that must not touch
 memory. LLR bytes compare within ±1 LSB of the model, record reports within
-±1 LSB, and status, error code, tag and byte counts exactly. A cycle watchdog
+±1 LSB, and status, error code, tag and byte counts exactly. The memory model
+notes the ring index of every completion record as it is written, and every
+case checks that the records were written in queue order. A cycle watchdog
 ends a test that makes no progress.
+
+The pilot monitor compares each transfer of the ckd_dmrs pilot stream with the
+model's stream of the same job: symbol, subcarrier, second symbol, and the
+present and sign bits of every layer. For a DFT-s-OFDM job it also compares
+the whole 16-bit complex value, which it takes from the case's sequence image
+at the job's ``seq_base`` and ``seq_stride``, in increasing subcarrier order
+as the model's receiver does. The model's pilot file carries only the present
+bit for these pilots.
+
+The memory model can hold read responses per ID, hold the grid bursts from a
+given beat count of the job onwards, and hold write responses. The abort tests
+use these holds so that bursts are in flight when the abort lands.
 
 The testbench starts from random initial state. Because a reset synchronizer
 that starts from random state sees no reset edge, the testbench runs a few
@@ -112,6 +126,27 @@ cycles into the reset.
      - every gate closed within 64 cycles of the last write response
    * - ``light_load``
      - enabled unit-cycles of the light job against the full-band job
+   * - ``abort_in_flight``
+     - use case 5 on ``abort_full_band``. The use case 1 job is aborted once in
+       each phase, in an order and at points drawn from the seed: while the
+       next job's descriptor fetch is held, in estimation pass 1 and pass 2
+       with grid bursts held, in the weight solves, and in detection with grid
+       reads and LLR writes held. The test fails unless a read burst (and in
+       detection a write burst) is in flight when the abort lands. The
+       aborted job's record must be ABORTED, no grid read may follow the
+       abort, and the write monitor runs through the drain. The next job
+       (two layers, type 2 double-symbol DMRS, mapping type B, 16QAM) must
+       match the model and, byte for byte, its own run alone after reset
+       (LLR image and record, except the ring index and ``job_cycles``). The
+       solo run comes first after reset, and the five aborted pairs follow it
+       with no reset between them. Seeds 1 and 2.
+   * - ``abort_in_flight_dfts``
+     - the same on ``abort_dfts``, with a 30-PRB DFT-s-OFDM 64QAM job aborted
+       in each phase, detection included, and a two-layer type 2 job after it
+   * - ``seq_read_error``
+     - an error response on the sequence reads of the first DFT-s-OFDM job
+       of ``dfts_back_to_back``. That job must end as BUS_ERROR and every
+       other job must match the model.
 
 Model cases
 -----------
@@ -154,9 +189,26 @@ Each case in ``dv/tests/cases`` runs at the top level as ``case_<name>``.
    * - ``light_qpsk_24prb``
      - use case 3, the light job
    * - ``mixed_slot_16``
-     - use case 4, 16 jobs with DFT-s-OFDM and pi/2-BPSK
+     - use case 4, 16 jobs mixing DMRS types, mapping type B, double-symbol
+       DMRS and DFT-s-OFDM with pi/2-BPSK; every job against the model and the
+       completions in queue order
    * - ``dfts_bpsk_qpsk``, ``dfts_low_snr``
      - DFT-s-OFDM jobs, the second at low SNR so that its LLRs are not clipped
+   * - ``dfts_sizes``
+     - DFT-s-OFDM transforms of 12·N points for N = 1, then 8, 9 and 25 (one
+       prime factor each), 18, 10 and 15 (two) and 60 (2, 3 and 5), with
+       pi/2-BPSK, QPSK, 16QAM, 64QAM and 256QAM, mapping type B, l0 = 3, one to
+       four positions and 1, 2 and 4 antennas
+   * - ``dfts_3240``
+     - a 270-PRB DFT-s-OFDM job, the 3,240-point transform
+   * - ``dfts_back_to_back``
+     - a four-layer CP-OFDM job, then DFT-s-OFDM, a one-PRB CP-OFDM job at
+       the upper carrier edge, a one-PRB DFT-s-OFDM pi/2-BPSK job, DFT-s-OFDM
+       with mapping type B and 256QAM, and a four-layer type 2 job, so that
+       ckd_tdec is gated and flushed between jobs of both kinds
+   * - ``abort_full_band``, ``abort_dfts``
+     - the job pairs of ``abort_in_flight`` and ``abort_in_flight_dfts``, also
+       run without an abort
 
 Formal proofs
 -------------
@@ -208,6 +260,11 @@ Results
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
      - 8.2 %
      - ``make tb-test``, ``light_load``
+   * - Use case 5, the job after an abort with bursts in flight against the
+       same job run alone after reset
+     - identical LLR image and record, no write outside the LLR regions and
+       the completion ring, at 5 abort points for each of 2 seeds
+     - ``make tb-test``, ``abort_in_flight``
    * - Fixed-point model SINR against the float model (limit 0.5 dB)
      - 0.06 dB worst
      - ``make model-test``
