@@ -139,10 +139,11 @@ cycles into the reset.
        match the model and, byte for byte, its own run alone after reset
        (LLR image and record, except the ring index and ``job_cycles``). The
        solo run comes first after reset, and the five aborted pairs follow it
-       with no reset between them. Seeds 1 and 2.
+       with no reset between them. Seeds 1 to 4.
    * - ``abort_in_flight_dfts``
      - the same on ``abort_dfts``, with a 30-PRB DFT-s-OFDM 64QAM job aborted
-       in each phase, detection included, and a two-layer type 2 job after it
+       in each phase, detection included, and a two-layer type 2 job after it,
+       seeds 1 and 2
    * - ``seq_read_error``
      - an error response on the sequence reads of the first DFT-s-OFDM job
        of ``dfts_back_to_back``. That job must end as BUS_ERROR and every
@@ -263,7 +264,7 @@ Results
    * - Use case 5, the job after an abort with bursts in flight against the
        same job run alone after reset
      - identical LLR image and record, no write outside the LLR regions and
-       the completion ring, at 5 abort points for each of 2 seeds
+       the completion ring, at 5 abort points for each of 4 seeds
      - ``make tb-test``, ``abort_in_flight``
    * - Fixed-point model SINR against the float model (limit 0.5 dB)
      - 0.06 dB worst

@@ -84,8 +84,9 @@ function automatic void check_llr_of(int job, int runtime_job);
       got = mem.image.read_byte(expected_llr[i].addr + longint'(b));
       want = expected_llr[i].data[8*b+:8];
       difference = int'(got) - int'(want);
-      if (!mem.image.written_mask.exists(key) || !mem.image.written_mask[key][b] ||
-          mem.image.written_job[key] != runtime_job) begin
+      if (!mem.image.written_mask.exists(
+              key
+          ) || !mem.image.written_mask[key][b] || mem.image.written_job[key] != runtime_job) begin
         if (missing++ < 5)
           fail($sformatf(
                "job %0d: LLR byte %h never written", job, expected_llr[i].addr + longint'(b)));
@@ -110,7 +111,7 @@ function automatic job_output_t capture_output(int job, record_t record);
   foreach (active_case.regions[r]) begin
     if (active_case.regions[r].job != job) continue;
     for (longint unsigned i = 0; i < active_case.regions[r].bytes; i++)
-      out.llr.push_back(mem.image.read_byte(active_case.regions[r].base + i));
+    out.llr.push_back(mem.image.read_byte(active_case.regions[r].base + i));
   end
   out.record = record;
   return out;
@@ -122,21 +123,21 @@ function automatic void compare_with_solo(string what, job_output_t got, job_out
   record_t left = got.record;
   record_t right = solo.record;
   int differ = 0;
-  left.ring_index = '0;
+  left.ring_index  = '0;
   right.ring_index = '0;
-  left.job_cycles = '0;
+  left.job_cycles  = '0;
   right.job_cycles = '0;
   if (left != right)
     fail($sformatf("%s: record %h differs from the solo run's %h", what, left, right));
   if (got.llr.size() != solo.llr.size()) begin
-    fail($sformatf("%s: %0d LLR bytes, %0d in the solo run", what, got.llr.size(),
-                   solo.llr.size()));
+    fail($sformatf("%s: %0d LLR bytes, %0d in the solo run", what, got.llr.size(), solo.llr.size()
+         ));
     return;
   end
   foreach (got.llr[i]) begin
     if (got.llr[i] != solo.llr[i] && differ++ < 5)
-      fail($sformatf("%s: LLR byte %0d is %h, %h in the solo run", what, i, got.llr[i],
-                     solo.llr[i]));
+      fail($sformatf("%s: LLR byte %0d is %h, %h in the solo run", what, i, got.llr[i], solo.llr[i]
+           ));
   end
   if (differ > 0) fail($sformatf("%s: %0d LLR bytes differ from the solo run", what, differ));
 endfunction
@@ -205,13 +206,23 @@ task automatic run_solo(int job, output job_output_t solo);
     fail($sformatf(
          "solo job %0d: %0d pilot transfers, expected %0d",
          job,
-         pilots.delivered(job),
-         pilots.expected_count(job)
+         pilots.delivered(
+             job
+         ),
+         pilots.expected_count(
+             job
+         )
          ));
   expect_clean_status("solo run");
   solo = capture_output(job, records[0]);
-  note($sformatf("solo run of job %0d: %s in %0d cycles", job, status_name(records[0].status),
-                 records[0].job_cycles));
+  note($sformatf(
+       "solo run of job %0d: %s in %0d cycles",
+       job,
+       status_name(
+           records[0].status
+       ),
+       records[0].job_cycles
+       ));
 endtask
 
 // job 0 of the case aborted at a point of the given phase with bursts held in flight, then
@@ -246,7 +257,7 @@ task automatic run_abort_pair(abort_point_e point, job_output_t solo);
   submit(1);
   if (next_late) begin
     `CKD_WAIT(mem.desc_read_count > fetches && mem.reads_in_flight(ReadIdDesc) == 0,
-              "the first descriptor fetch")
+                  "the first descriptor fetch")
     mem.hold_read_ids[ReadIdDesc] = 1;
   end
   submit(1);
@@ -260,8 +271,8 @@ task automatic run_abort_pair(abort_point_e point, job_output_t solo);
     end
     AbortInWeights: begin
       logic [31:0] solves = 0;
-      `CKD_WAIT(mem.grid_beats_requested >= 2 * pass &&
-                mem.reads_in_flight(ReadIdGrid) == mem.held_reads(), "the end of pass 2")
+      `CKD_WAIT(mem.grid_beats_requested >= 2 * pass && mem.reads_in_flight(ReadIdGrid
+                ) == mem.held_reads(), "the end of pass 2")
       while (solves == 0 && cycle < budget) begin
         reg_read(counter_addr(UnitWgt), solves);
         wait_cycles(8);
@@ -320,11 +331,26 @@ task automatic run_abort_pair(abort_point_e point, job_output_t solo);
   check_llr_of(1, 1);
   check_record_order(2);
   if (pilots.delivered(0) > pilots.expected_count(0))
-    fail($sformatf("aborted job: %0d pilot transfers, more than %0d", pilots.delivered(0),
-                   pilots.expected_count(0)));
+    fail($sformatf(
+         "aborted job: %0d pilot transfers, more than %0d",
+         pilots.delivered(
+             0
+         ),
+         pilots.expected_count(
+             0
+         )
+         ));
   if (pilots.delivered(1) != pilots.expected_count(1))
-    fail($sformatf("%s: next job has %0d pilot transfers, expected %0d", what,
-                   pilots.delivered(1), pilots.expected_count(1)));
+    fail($sformatf(
+         "%s: next job has %0d pilot transfers, expected %0d",
+         what,
+         pilots.delivered(
+             1
+         ),
+         pilots.expected_count(
+             1
+         )
+         ));
   expect_clean_status(what);
   causes = causes_of(first, StatusAborted) | causes_of(second, active_case.records[1].status);
   check_irq_causes(causes);
@@ -379,8 +405,8 @@ task automatic test_seq_read_error();
   desc = case_desc(target);
   foreach (pilots.expected[target][i]) seen[pilots.expected[target][i].symbol] = 1;
   symbols = longint'(seen.num());
-  mem.inject_error(longint'(desc.seq_base), longint'(desc.seq_base) + symbols * longint'(
-                   desc.seq_stride), 1, 0, RespSlvErr);
+  mem.inject_error(longint'(desc.seq_base),
+                   longint'(desc.seq_base) + symbols * longint'(desc.seq_stride), 1, 0, RespSlvErr);
   start_case();
   collect_records(active_case.jobs, int'(budget));
   wait_idle(int'(budget));
@@ -397,8 +423,16 @@ task automatic test_seq_read_error();
     causes |= causes_of(job_desc, active_case.records[j].status);
     check_llr_of(j, j);
     if (pilots.delivered(j) != pilots.expected_count(j))
-      fail($sformatf("job %0d: %0d pilot transfers, expected %0d", j, pilots.delivered(j),
-                     pilots.expected_count(j)));
+      fail($sformatf(
+           "job %0d: %0d pilot transfers, expected %0d",
+           j,
+           pilots.delivered(
+               j
+           ),
+           pilots.expected_count(
+               j
+           )
+           ));
   end
   check_irq_causes(causes);
   check_record_order(active_case.jobs);

@@ -119,8 +119,12 @@ task automatic check_pilots();
       fail($sformatf(
            "job %0d: %0d pilot transfers, expected %0d",
            job,
-           pilots.delivered(job),
-           pilots.expected_count(job)
+           pilots.delivered(
+               job
+           ),
+           pilots.expected_count(
+               job
+           )
            ));
   end
 endtask

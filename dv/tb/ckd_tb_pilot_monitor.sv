@@ -141,7 +141,7 @@ module ckd_tb_pilot_monitor
     if (rst_ni && enabled && pilot_valid_i && pilot_ready_i) begin
       int job;
       int index;
-      job = job_i + job_offset;
+      job   = job_i + job_offset;
       index = delivered(job);
       if (index >= expected_count(job)) begin
         if (mismatches++ < 5)
@@ -173,7 +173,9 @@ module ckd_tb_pilot_monitor
                entry.code[1],
                entry.code[2],
                entry.code[3],
-               entry.check_value ? $sformatf("%h", entry.value) : "any"
+               entry.check_value ? $sformatf(
+                   "%h", entry.value
+               ) : "any"
                ));
       end
       position[job] = index + 1;

@@ -38,8 +38,8 @@ CASE_TESTS = [
     ("light_load", "light_load", "full_band_uc1", "light_qpsk_24prb", [1]),
     ("abort_commit", "abort_commit", "cp_qpsk_type_a", None, [1]),
     ("disable_running", "disable_running", "back_to_back", None, [1]),
-    ("abort_in_flight", "abort_in_flight", "abort_full_band", None, [1, 2]),
-    ("abort_in_flight_dfts", "abort_in_flight", "abort_dfts", None, [1]),
+    ("abort_in_flight", "abort_in_flight", "abort_full_band", None, [1, 2, 3, 4]),
+    ("abort_in_flight_dfts", "abort_in_flight", "abort_dfts", None, [1, 2]),
     ("seq_read_error", "seq_read_error", "dfts_back_to_back", None, [1]),
 ]
 
