@@ -133,8 +133,9 @@ cycles into the reset.
        with grid bursts held, in the weight solves, and in detection with grid
        reads and LLR writes held. The test fails unless a read burst (and in
        detection a write burst) is in flight when the abort lands. The
-       aborted job's record must be ABORTED, no grid read may follow the
-       abort, and the write monitor runs through the drain. The next job
+       aborted job's record must be ABORTED, no grid read or LLR write burst
+       may be presented after the abort write's response, and the write
+       monitor runs through the drain. The next job
        (two layers, type 2 double-symbol DMRS, mapping type B, 16QAM) must
        match the model and, byte for byte, its own run alone after reset
        (LLR image and record, except the ring index and ``job_cycles``). The

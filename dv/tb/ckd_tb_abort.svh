@@ -308,7 +308,8 @@ task automatic run_abort_pair(abort_point_e point, job_output_t solo);
     fail($sformatf("%s: no write burst in flight", what));
   if (mem.record_count != 0) fail($sformatf("%s: the job had finished before the abort", what));
 
-  // the responses come back only after the abort, and no grid read may follow it
+  // the responses come back only after the abort, and no grid read or LLR write burst may
+  // follow it
   wait_cycles($urandom_range(200, 0));
   mem.release_holds();
   `CKD_WAIT(mem.record_count >= 1, "the record of the aborted job")
@@ -318,6 +319,16 @@ task automatic run_abort_pair(abort_point_e point, job_output_t solo);
            "%s: a grid read presented %0d cycles after the abort write had its response",
            what,
            mem.grid_read_starts[i] - abort_cycle
+           ));
+      break;
+    end
+  end
+  foreach (mem.llr_write_starts[i]) begin
+    if (mem.llr_write_starts[i] > abort_cycle) begin
+      fail($sformatf(
+           "%s: an LLR write burst presented %0d cycles after the abort write had its response",
+           what,
+           mem.llr_write_starts[i] - abort_cycle
            ));
       break;
     end

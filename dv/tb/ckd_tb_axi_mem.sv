@@ -84,6 +84,10 @@ module ckd_tb_axi_mem
   longint unsigned grid_read_starts[$];
   longint unsigned ar_start_cycle = 0;
   bit ar_waiting = 0;
+  // and of each LLR write burst
+  longint unsigned llr_write_starts[$];
+  longint unsigned aw_start_cycle = 0;
+  bit aw_waiting = 0;
   // ring index of every record, in the order the records were written
   int record_order[$];
   time read_error_time = 0;
@@ -146,6 +150,7 @@ module ckd_tb_axi_mem
     llr_bytes_written = 0;
     grid_beats_requested = 0;
     grid_read_starts.delete();
+    llr_write_starts.delete();
     record_order.delete();
   endfunction
 
@@ -309,6 +314,7 @@ module ckd_tb_axi_mem
       b_queue.delete();
       spurious_reads.delete();
       ar_waiting = 0;
+      aw_waiting = 0;
       read_busy = 0;
       read_beat = 0;
       reads_outstanding = 0;
@@ -407,6 +413,8 @@ module ckd_tb_axi_mem
       end
 
       // write address and data
+      if (axi_req_i.aw_valid && !aw_waiting) aw_start_cycle = cycle;
+      aw_waiting = axi_req_i.aw_valid && !rsp.aw_ready;
       if (axi_req_i.aw_valid && rsp.aw_ready) begin
         write_txn_t txn;
         check_burst("AW", axi_req_i.aw);
@@ -415,6 +423,7 @@ module ckd_tb_axi_mem
         txn.len = int'(axi_req_i.aw.len);
         txn.beats_seen = 0;
         txn.is_record = in_cring(txn.addr);
+        if (!txn.is_record) llr_write_starts.push_back(aw_start_cycle);
         txn.resp = match_error(txn.addr, txn.len + 1, 1);
         aw_queue.push_back(txn);
         writes_outstanding++;
