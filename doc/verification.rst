@@ -78,7 +78,10 @@ bit for these pilots.
 
 The memory model can hold read responses per ID, hold the grid bursts from a
 given beat count of the job onwards, and hold write responses. The abort tests
-use these holds so that bursts are in flight when the abort lands.
+use these holds so that bursts are in flight when the abort lands. They place
+an abort point in estimation pass 1 or 2 by counting grid beats, one pass
+being every beat of the job's DMRS rows on every antenna. That count is exact
+only when no two DMRS rows share a beat, which holds for the abort cases.
 
 The testbench starts from random initial state. Because a reset synchronizer
 that starts from random state sees no reset edge, the testbench runs a few
