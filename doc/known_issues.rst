@@ -19,7 +19,8 @@ Features not built
        are not built. ckd_dmrs ties the sequence-fill ready high and emits
        QPSK signs, so DFT-s-OFDM jobs use wrong pilots and every top-level
        test with a DFT-s-OFDM job fails (see `Failing tests`_). The DR-10
-       test is not written. ckd_tdec, the DFT-s-OFDM parts of ckd_eq, ckd_wgt, ckd_cov
+       check on read data stalls runs in every case, but it meets no
+       sequence read until that path is built. ckd_tdec, the DFT-s-OFDM parts of ckd_eq, ckd_wgt, ckd_cov
        and ckd_llr are built and pass their unit benches.
    * - Top-level formal properties
      - No proof yet that no valid reaches a gated unit (the concurrent

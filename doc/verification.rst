@@ -65,7 +65,9 @@ a burst that crosses 4 KB and on any grid read of a job that must not touch
 memory. LLR bytes compare within ±1 LSB of the model, record reports within
 ±1 LSB, and status, error code, tag and byte counts exactly. The memory model
 notes the ring index of every completion record as it is written, and every
-case checks that the records were written in queue order. A cycle watchdog
+case checks that the records were written in queue order. Because a read
+burst is issued only with room for all of its data, a case also fails when
+read data waits more than 64 cycles for RREADY (DR-10). A cycle watchdog
 ends a test that makes no progress.
 
 The pilot monitor compares each transfer of the ckd_dmrs pilot stream with the

@@ -84,6 +84,10 @@ module ckd_tb_axi_mem
   longint unsigned grid_read_starts[$];
   longint unsigned ar_start_cycle = 0;
   bit ar_waiting = 0;
+  // longest run of cycles with read data offered and not taken, per ID
+  int read_stall_max[NumIds];
+  int read_stall = 0;
+
   // and of each LLR write burst
   longint unsigned llr_write_starts[$];
   longint unsigned aw_start_cycle = 0;
@@ -151,6 +155,7 @@ module ckd_tb_axi_mem
     grid_beats_requested = 0;
     grid_read_starts.delete();
     llr_write_starts.delete();
+    foreach (read_stall_max[id]) read_stall_max[id] = 0;
     record_order.delete();
   endfunction
 
@@ -315,6 +320,7 @@ module ckd_tb_axi_mem
       spurious_reads.delete();
       ar_waiting = 0;
       aw_waiting = 0;
+      read_stall = 0;
       read_busy = 0;
       read_beat = 0;
       reads_outstanding = 0;
@@ -361,6 +367,12 @@ module ckd_tb_axi_mem
       next.ar_ready = chance(ready_percent);
 
       // read data
+      if (rsp.r_valid && !axi_req_i.r_ready && read_busy) begin
+        read_stall++;
+        if (read_stall > read_stall_max[rsp.r.id]) read_stall_max[rsp.r.id] = read_stall;
+      end else begin
+        read_stall = 0;
+      end
       if (rsp.r_valid && axi_req_i.r_ready) begin
         if (rsp.r.resp != RespOkay && read_beat == 0 && read_busy) read_error_time = $time;
         if (rsp.r.last) begin

@@ -150,7 +150,29 @@ task automatic finish_case(output longint unsigned gated_cycles);
   check_case_records();
   mem.image.check_llr(expected_llr);
   check_pilots();
+  check_read_stalls();
 endtask
+
+// a read burst is issued only with room for all of its data, so read data never waits long
+localparam int ReadStallLimit = 64;
+
+function automatic void check_read_stalls();
+  note($sformatf(
+       "longest read data stall: %0d cycles on descriptors, %0d on grid, %0d on sequences",
+       mem.read_stall_max[ReadIdDesc],
+       mem.read_stall_max[ReadIdGrid],
+       mem.read_stall_max[ReadIdSeq]
+       ));
+  foreach (mem.read_stall_max[id]) begin
+    if (mem.read_stall_max[id] > ReadStallLimit)
+      fail($sformatf(
+           "read data of ID %0d waited %0d cycles for RREADY, above %0d",
+           id,
+           mem.read_stall_max[id],
+           ReadStallLimit
+           ));
+  end
+endfunction
 
 task automatic test_case();
 
