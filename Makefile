@@ -27,12 +27,11 @@ include syn/Makefile.inc
 #   unused-parameter: every unit takes Cfg for a uniform interface
 #   unused-but-set-variable, empty-output-connection: leaf outputs that a
 #     user does not need (CORDIC x and y, leading-zero flags) are left unread
-#   unused-port: the sequence-fill ready of ckd_dma waits for DFT-s-OFDM
 #   case-enum-explicit: state cases end in a default branch
 SLANG_WAIVERS := -Wno-unused-def -Wno-sign-conversion -Wno-arith-op-mismatch \
 	-Wno-bitwise-op-mismatch -Wno-sign-compare -Wno-useless-cast -Wno-packed-array-conv \
 	-Wno-unused-package-parameter -Wno-unused-parameter -Wno-unused-but-set-variable \
-	-Wno-empty-output-connection -Wno-unused-port -Wno-case-enum-explicit
+	-Wno-empty-output-connection -Wno-case-enum-explicit
 
 lint:
 	verilator --lint-only -Wall -Wno-SYNCASYNCNET --top-module $(TOP) dv/lint/verilator.vlt -F $(TOP_F) -F dv/macros/macros.f

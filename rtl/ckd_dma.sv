@@ -41,10 +41,7 @@ module ckd_dma
     output grid_t grid_data_o,
 
     output logic      seq_fill_valid_o,
-    // the sequence fill path is not built, so its ready is not used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      seq_fill_ready_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output seq_fill_t seq_fill_o,
 
     input  logic llr_valid_i,
@@ -106,6 +103,11 @@ module ckd_dma
   logic read_unexpected;
   logic [ReadCountWidth-1:0] reads_outstanding;
   logic read_idle;
+  logic seq_burst_valid;
+  logic seq_burst_ready;
+  logic [AddrWidth-1:0] seq_burst_addr;
+  logic [LenWidth-1:0] seq_burst_len;
+  logic seq_beat_valid;
 
   ckd_dma_read #(
       .Cfg(Cfg)
@@ -127,6 +129,11 @@ module ckd_dma
       .beat_valid_o     (beat_valid),
       .beat_antenna_o   (beat_antenna),
       .beat_data_o      (beat_data),
+      .seq_burst_valid_i(seq_burst_valid),
+      .seq_burst_ready_o(seq_burst_ready),
+      .seq_burst_addr_i (seq_burst_addr),
+      .seq_burst_len_i  (seq_burst_len),
+      .seq_beat_valid_o (seq_beat_valid),
       .ar_valid_o       (ar_valid),
       .ar_ready_i       (axi_rsp_i.ar_ready),
       .ar_id_o          (ar_id),
@@ -144,6 +151,12 @@ module ckd_dma
       .idle_o           (read_idle)
   );
 
+  // every gather command goes to the grid gather and the sequence reader together
+  logic grid_cmd_ready;
+  logic seq_cmd_ready;
+
+  assign gather_ready_o = grid_cmd_ready && seq_cmd_ready;
+
   // grid gather
   logic  grid_valid;
   logic  grid_ready;
@@ -158,8 +171,8 @@ module ckd_dma
       .flush_i        (flush_i),
       .abort_i        (abort_i),
       .job_i          (job_i),
-      .gather_valid_i (gather_valid_i),
-      .gather_ready_o (gather_ready_o),
+      .gather_valid_i (gather_valid_i && seq_cmd_ready),
+      .gather_ready_o (grid_cmd_ready),
       .gather_i       (gather_i),
       .burst_valid_o  (burst_valid),
       .burst_ready_i  (burst_ready),
@@ -182,9 +195,31 @@ module ckd_dma
   assign grid_est_o = grid;
   assign grid_data_o = grid;
 
-  // the sequence fill path for transform precoding is not built
-  assign seq_fill_valid_o = 1'b0;
-  assign seq_fill_o = '0;
+  // sequence reads for DFT-s-OFDM pilots
+  logic seq_idle;
+
+  ckd_dma_seq #(
+      .Cfg(Cfg)
+  ) u_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .abort_i      (abort_i),
+      .job_i        (job_i),
+      .cmd_valid_i  (gather_valid_i && grid_cmd_ready),
+      .cmd_ready_o  (seq_cmd_ready),
+      .cmd_i        (gather_i),
+      .burst_valid_o(seq_burst_valid),
+      .burst_ready_i(seq_burst_ready),
+      .burst_addr_o (seq_burst_addr),
+      .burst_len_o  (seq_burst_len),
+      .beat_valid_i (seq_beat_valid),
+      .beat_data_i  (beat_data),
+      .fill_valid_o (seq_fill_valid_o),
+      .fill_ready_i (seq_fill_ready_i),
+      .fill_o       (seq_fill_o),
+      .idle_o       (seq_idle)
+  );
 
   // llr packing and writes
   logic [MaxStreams-1:0] pack_valid;
@@ -291,7 +326,7 @@ module ckd_dma
   end
 
   // status
-  assign idle_o = read_idle && gather_idle && pack_idle && write_idle;
+  assign idle_o = read_idle && gather_idle && seq_idle && pack_idle && write_idle;
 
   always_comb begin
     status_o = '0;

@@ -32,6 +32,13 @@ module ckd_dma_read
     output logic [AntennaWidth-1:0] beat_antenna_o,
     output logic [    BeatBits-1:0] beat_data_o,
 
+    // sequence bursts, len in beats minus one; beats share beat_data_o
+    input  logic                 seq_burst_valid_i,
+    output logic                 seq_burst_ready_o,
+    input  logic [AddrWidth-1:0] seq_burst_addr_i,
+    input  logic [ LenWidth-1:0] seq_burst_len_i,
+    output logic                 seq_beat_valid_o,
+
     // axi read channels
     output logic                 ar_valid_o,
     input  logic                 ar_ready_i,
@@ -63,6 +70,8 @@ module ckd_dma_read
   logic read_room;
   logic desc_take;
   logic grid_take;
+  logic seq_take;
+  logic seq_turn_q;
 
   // outstanding bursts
   logic desc_outstanding_q;
@@ -71,6 +80,8 @@ module ckd_dma_read
   logic [AntennaWidth-1:0] grid_head_antenna;
   logic grid_pop;
   logic [ReadCountWidth-1:0] grid_outstanding;
+  logic [ReadCountWidth-1:0] seq_outstanding_q;
+  logic seq_pop;
 
   // descriptor beat buffer
   logic desc_push;
@@ -86,8 +97,10 @@ module ckd_dma_read
   logic r_last_q;
   logic ar_pending_desc;
   logic ar_pending_grid;
+  logic ar_pending_seq;
   logic r_is_desc;
   logic r_is_grid;
+  logic r_is_seq;
   logic read_error_q;
   logic unexpected_q;
 
@@ -98,8 +111,23 @@ module ckd_dma_read
   assign desc_req_ready_o = ar_free && !abort_i && read_room && !desc_outstanding_q &&
       (desc_buffered == '0);
   assign desc_take = desc_req_valid_i && desc_req_ready_o;
-  assign burst_ready_o = ar_free && !abort_i && read_room && !desc_take && grid_push_ready;
+  // grid and sequence bursts take turns when both wait
+  assign seq_burst_ready_o = ar_free && !abort_i && read_room && !desc_take &&
+      (seq_turn_q || !burst_valid_i || !grid_push_ready);
+  assign seq_take = seq_burst_valid_i && seq_burst_ready_o;
+  assign burst_ready_o = ar_free && !abort_i && read_room && !desc_take && grid_push_ready &&
+      !seq_take;
   assign grid_take = burst_valid_i && burst_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_turn_q <= 1'b0;
+    end else if (seq_take) begin
+      seq_turn_q <= 1'b0;
+    end else if (grid_take) begin
+      seq_turn_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,6 +145,11 @@ module ckd_dma_read
       ar_id_q <= IdWidth'(ReadIdGrid);
       ar_addr_q <= burst_addr_i;
       ar_len_q <= burst_len_i;
+    end else if (seq_take) begin
+      ar_valid_q <= 1'b1;
+      ar_id_q <= IdWidth'(ReadIdSeq);
+      ar_addr_q <= seq_burst_addr_i;
+      ar_len_q <= seq_burst_len_i;
     end else if (ar_ready_i) begin
       ar_valid_q <= 1'b0;
     end
@@ -144,7 +177,16 @@ module ckd_dma_read
       .count_o    (grid_outstanding)
   );
 
-  assign outstanding_o = grid_outstanding + ReadCountWidth'(desc_outstanding_q);
+  // sequence bursts need no tag, only their count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_outstanding_q <= '0;
+    end else begin
+      seq_outstanding_q <= seq_outstanding_q + ReadCountWidth'(seq_take) - ReadCountWidth'(seq_pop);
+    end
+  end
+
+  assign outstanding_o = grid_outstanding + seq_outstanding_q + ReadCountWidth'(desc_outstanding_q);
 
   // response stage
   assign r_ready_o = 1'b1;
@@ -169,11 +211,15 @@ module ckd_dma_read
   // a burst still waiting on the address channel cannot have been answered yet
   assign ar_pending_desc = ar_valid_q && (ar_id_q == IdWidth'(ReadIdDesc));
   assign ar_pending_grid = ar_valid_q && (ar_id_q == IdWidth'(ReadIdGrid));
+  assign ar_pending_seq = ar_valid_q && (ar_id_q == IdWidth'(ReadIdSeq));
   assign r_is_desc = r_valid_q && (r_id_q == IdWidth'(ReadIdDesc)) && desc_outstanding_q &&
       !ar_pending_desc;
   assign r_is_grid = r_valid_q && (r_id_q == IdWidth'(ReadIdGrid)) && grid_head_valid &&
       !(ar_pending_grid && (grid_outstanding == ReadCountWidth'(1'b1)));
   assign grid_pop = r_is_grid && r_last_q;
+  assign r_is_seq = r_valid_q && (r_id_q == IdWidth'(ReadIdSeq)) && (seq_outstanding_q != '0) &&
+      !(ar_pending_seq && (seq_outstanding_q == ReadCountWidth'(1'b1)));
+  assign seq_pop = r_is_seq && r_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,6 +235,7 @@ module ckd_dma_read
   assign beat_valid_o = r_is_grid && !abort_i;
   assign beat_antenna_o = grid_head_antenna;
   assign beat_data_o = r_data_q;
+  assign seq_beat_valid_o = r_is_seq && !abort_i;
 
   // descriptor beats
   assign desc_push = r_is_desc;
@@ -216,8 +263,8 @@ module ckd_dma_read
       read_error_q <= 1'b0;
       unexpected_q <= 1'b0;
     end else begin
-      read_error_q <= r_is_grid && (r_resp_q != RespOkay);
-      unexpected_q <= r_valid_q && !r_is_desc && !r_is_grid;
+      read_error_q <= (r_is_grid || r_is_seq) && (r_resp_q != RespOkay);
+      unexpected_q <= r_valid_q && !r_is_desc && !r_is_grid && !r_is_seq;
     end
   end
 
@@ -253,7 +300,7 @@ module ckd_dma_read
   every_burst_one_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(outstanding_o) == 32'(accepted_q[ReadIdDesc]) + 32'(accepted_q[ReadIdGrid]) +
-        (ar_valid_o ? 32'd1 : 32'd0))
+        32'(accepted_q[ReadIdSeq]) + (ar_valid_o ? 32'd1 : 32'd0))
   else $error("ckd_dma_read: burst count lost or duplicated a response");
 
   stray_flagged :
@@ -299,6 +346,19 @@ module ckd_dma_read
       {burst_antenna_i, burst_addr_i, burst_len_i}
   ))
   else $error("ckd_dma_read: grid burst changed while stalled");
+
+  seq_burst_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    seq_burst_valid_i && !seq_burst_ready_o |=> seq_burst_valid_i &&
+        $stable(
+      {seq_burst_addr_i, seq_burst_len_i}
+  ))
+  else $error("ckd_dma_read: sequence burst changed while stalled");
+
+  one_burst_per_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(desc_take) + 32'(grid_take) + 32'(seq_take) <= 32'd1)
+  else $error("ckd_dma_read: two bursts taken in one cycle");
 `endif
 
 endmodule

@@ -29,6 +29,12 @@ module ckd_dmrs
   localparam int unsigned ScInPrbWidth = 4;
   localparam int unsigned PositionCycles = 32;
   localparam int unsigned BitsPerBlock = 4;
+  // largest DFT-s-OFDM allocation, 270 PRBs of 6 values in words of 8
+  localparam int unsigned MaxDftsPrbs = 270;
+  localparam int unsigned SeqWords = (6 * MaxDftsPrbs + 7) / 8;
+  localparam int unsigned SeqWordWidth = $clog2(SeqWords);
+  localparam int unsigned LaneWidth = 3;
+  localparam int unsigned SeqValueWidth = 11;
 
   typedef logic [ChunkWidth-1:0] chunk_t;
   typedef logic [ScInPrbWidth-1:0] sc_in_prb_t;
@@ -40,17 +46,50 @@ module ckd_dmrs
     PrepReady
   } prep_state_e;
 
-  // the sequence RAM path for transform precoding is not built, so fill beats are dropped
-  assign seq_fill_ready_o = 1'b1;
-
   // command capture and positioning
-  prep_state_e prep_state_q;
-  symbol_t     prep_symbol_q;
-  logic        prep_pair_q;
-  logic        cmd_accept;
-  logic        cinit_valid;
-  logic        jump_done;
-  logic        handoff;
+  prep_state_e                     prep_state_q;
+  symbol_t                         prep_symbol_q;
+  logic                            prep_pair_q;
+  logic                            cmd_accept;
+  logic                            cinit_valid;
+  logic                            jump_done;
+  logic                            handoff;
+  logic                            seq_ok;
+
+  // sequence banks: single-symbol commands take the banks in turn, a pair takes both
+  logic                            dfts_q;
+  logic        [ SeqWordWidth-1:0] seq_last_word_q;
+  logic        [SeqValueWidth-1:0] seq_values;
+  logic                            cmd_bank_q;
+  logic                            emit_bank_q;
+  logic        [              1:0] seq_full;
+  logic                            seq_busy;
+
+  assign seq_values = (SeqValueWidth'(job_i.prb_count) << 2) +
+      (SeqValueWidth'(job_i.prb_count) << 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfts_q <= 1'b0;
+      seq_last_word_q <= '0;
+    end else begin
+      dfts_q <= job_i.dfts;
+      seq_last_word_q <= SeqWordWidth'((seq_values - 1'b1) >> LaneWidth);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_bank_q  <= 1'b0;
+      emit_bank_q <= 1'b0;
+    end else if (flush_i) begin
+      cmd_bank_q  <= 1'b0;
+      emit_bank_q <= 1'b0;
+    end else if (handoff) begin
+      cmd_bank_q  <= cmd_bank_q ^ (dfts_q && !prep_pair_q);
+      emit_bank_q <= cmd_bank_q;
+    end
+  end
 
   assign pilot_cmd_ready_o = prep_state_q == PrepIdle;
   assign cmd_accept = pilot_cmd_valid_i && pilot_cmd_ready_o;
@@ -150,6 +189,7 @@ module ckd_dmrs
   prb_t       chunk_prb_q;
   logic       second_q;
   logic       skid_ready;
+  logic       b_ready;
   logic       emit_fire;
   logic       prb_end;
   logic       last_prb;
@@ -157,12 +197,16 @@ module ckd_dmrs
   logic       entry_last;
   sc_t        first_sc;
 
-  assign emit_fire = emit_valid_q && skid_ready;
+  assign emit_fire = emit_valid_q && b_ready;
   assign prb_end = sc_in_prb_q == sc_in_prb_t'(SubcarriersPerPrb - 1);
   assign last_prb = prb_q == prb_last_q;
   assign chunk_end = prb_end && (chunk_index_q == chunk_t'(ChunkPrbs - 1) || last_prb);
   assign entry_last = prb_end && last_prb && (!emit_pair_q || second_q);
-  assign handoff = prep_state_q == PrepReady && (!emit_valid_q || (emit_fire && entry_last));
+  // a pair waits for the previous pair to release both banks
+  assign seq_ok = !dfts_q || (prep_pair_q ? ((&seq_full) && !emit_valid_q) : seq_full[cmd_bank_q]);
+
+  assign handoff = prep_state_q == PrepReady && seq_ok &&
+      (!emit_valid_q || (emit_fire && entry_last));
   assign first_sc = (sc_t'(job_i.prb_start) << 3) + (sc_t'(job_i.prb_start) << 2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,11 +343,93 @@ module ckd_dmrs
       flip[layer] = (job_i.layer[layer].wf_neg && kprime[layer]) ^
           (job_i.layer[layer].wt_neg && second_q);
       pilot_d.layer[layer].present = present[layer];
-      pilot_d.layer[layer].neg_i = present[layer] &&
+      pilot_d.layer[layer].neg_i = present[layer] && !dfts_q &&
           ((upper[layer] ? gold_bits[layer][2] : gold_bits[layer][0]) ^ flip[layer]);
-      pilot_d.layer[layer].neg_q = present[layer] &&
+      pilot_d.layer[layer].neg_q = present[layer] && !dfts_q &&
           ((upper[layer] ? gold_bits[layer][3] : gold_bits[layer][1]) ^ flip[layer]);
     end
+  end
+
+  logic b_valid_q;
+  pilot_t b_pilot_q;
+  logic b_seq_q;
+  logic b_bank_q;
+  logic [LaneWidth-1:0] b_lane_q;
+  pilot_t pilot_out;
+
+  // sequence pilots: the RAM word is read at the first value it holds and stays on the
+  // RAM output while stage b takes its values, so each word is read once per symbol
+  // the comb makes the lowest bit redundant
+  /* verilator lint_off UNUSEDSIGNAL */
+  sc_t k;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic seq_bank;
+  logic seq_read;
+  logic [1:0] seq_release;
+  cplx16_t seq_value;
+
+  assign k = sc_q - first_sc;
+  assign seq_bank = emit_pair_q ? second_q : emit_bank_q;
+  assign seq_read = emit_fire && dfts_q && present[0] && (k[LaneWidth:1] == '0);
+
+  always_comb begin
+    seq_release = '0;
+    if (emit_fire && entry_last && dfts_q) begin
+      if (emit_pair_q) begin
+        seq_release = 2'b11;
+      end else begin
+        seq_release[emit_bank_q] = 1'b1;
+      end
+    end
+  end
+
+  ckd_dmrs_seq #(
+      .Words(SeqWords)
+  ) u_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .enable_i     (dfts_q),
+      .last_word_i  (seq_last_word_q),
+      .fill_valid_i (seq_fill_valid_i),
+      .fill_ready_o (seq_fill_ready_o),
+      .fill_i       (seq_fill_i),
+      .full_o       (seq_full),
+      .busy_o       (seq_busy),
+      .release_i    (seq_release),
+      .read_i       (seq_read),
+      .read_bank_i  (seq_bank),
+      .read_word_i  (SeqWordWidth'(k[ScWidth-1:LaneWidth+1])),
+      .select_bank_i(b_bank_q),
+      .select_lane_i(b_lane_q),
+      .value_o      (seq_value)
+  );
+
+  // stage b meets the RAM output
+  assign b_ready = !b_valid_q || skid_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      b_valid_q <= 1'b0;
+    end else if (b_ready) begin
+      b_valid_q <= emit_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_fire) begin
+      b_pilot_q <= pilot_d;
+      b_seq_q   <= dfts_q && present[0];
+      b_bank_q  <= seq_bank;
+      b_lane_q  <= k[LaneWidth:1];
+    end
+  end
+
+  always_comb begin
+    pilot_out = b_pilot_q;
+    pilot_out.seq_value = b_seq_q ? seq_value : '0;
   end
 
   // output skid, so the consumer's ready drives only the skid and not the
@@ -314,15 +440,16 @@ module ckd_dmrs
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (emit_valid_q),
+      .in_valid_i (b_valid_q),
       .in_ready_o (skid_ready),
-      .in_i       (pilot_d),
+      .in_i       (pilot_out),
       .out_valid_o(pilot_valid_o),
       .out_ready_i(pilot_ready_i),
       .out_o      (pilot_o)
   );
 
-  assign idle_o = prep_state_q == PrepIdle && !emit_valid_q && !pilot_valid_o;
+  assign idle_o = prep_state_q == PrepIdle && !emit_valid_q && !b_valid_q && !pilot_valid_o &&
+      !seq_busy;
 
 `ifndef SYNTHESIS
   // pilots emitted for the command in progress
@@ -348,11 +475,9 @@ module ckd_dmrs
   end
 
   logic stalled;
-  logic fill_known;
   logic [MaxLayers-1:0] disabled_clear;
 
   assign stalled = pilot_valid_o && !pilot_ready_i && !flush_i;
-  assign fill_known = !$isunknown(seq_fill_i);
 
   for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_disabled
     assign disabled_clear[layer] = (layer < Layers && job_i.layer_enable[layer]) ||
@@ -372,13 +497,14 @@ module ckd_dmrs
   else $error("%m: pilot outside the PRB range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pilot_valid_o |-> &disabled_clear)
   else $error("%m: a disabled layer has a pilot");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pilot_valid_o |-> pilot_o.seq_value == '0)
-  else $error("%m: sequence value without the sequence path");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pilot_valid_o && !dfts_q |-> pilot_o.seq_value == '0)
+  else $error("%m: sequence value in a CP-OFDM job");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pilot_valid_o && dfts_q |-> pilot_o.layer[0].neg_i == 1'b0 && pilot_o.layer[0].neg_q == 1'b0)
+  else $error("%m: QPSK signs in a DFT-s-OFDM job");
   assert property (@(posedge clk_i) disable iff (!rst_ni) jump_done |-> cycles_q <= PositionCycles)
   else $error("%m: layers positioned later than %0d cycles", PositionCycles);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_fill_valid_i |-> job_i.dfts && fill_known)
-  else $error("%m: sequence fill for a CP-OFDM job or with unknown data");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pilot_cmd_valid_i |->
       pilot_cmd_i.pass != PassData)
   else $error("%m: pilot command for a data pass");

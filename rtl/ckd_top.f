@@ -8,6 +8,7 @@ ckd_cmd_seq.sv
 ckd_cmd.sv
 ckd_dma_read.sv
 ckd_dma_gather.sv
+ckd_dma_seq.sv
 ckd_dma_pack.sv
 ckd_dma_write.sv
 ckd_dma.sv
@@ -15,6 +16,7 @@ ckd_dmrs_jump_pkg.sv
 ckd_dmrs_cinit.sv
 ckd_dmrs_gold.sv
 ckd_dmrs_jump.sv
+ckd_dmrs_seq.sv
 ckd_dmrs.sv
 ckd_ls_despread.sv
 ckd_ls.sv

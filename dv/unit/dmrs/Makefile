@@ -6,7 +6,8 @@ SEEDS   ?= 1 7
 
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_skid.sv $(RTL)/ckd_dmrs_jump_pkg.sv \
            $(RTL)/ckd_dmrs_cinit.sv $(RTL)/ckd_dmrs_jump.sv $(RTL)/ckd_dmrs_gold.sv \
-           $(RTL)/ckd_dmrs.sv
+           $(RTL)/ckd_ram_sp.sv $(RTL)/ckd_dmrs_seq.sv $(RTL)/ckd_dmrs.sv \
+           $(ROOT)/dv/macros/fakeram7_256x256.v
 BENCH   := tb_ckd_dmrs.sv
 VECTORS := $(BUILD)/vectors.txt
 BINARY  := $(BUILD)/obj_dir/Vtb_ckd_dmrs

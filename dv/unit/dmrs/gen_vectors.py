@@ -3,7 +3,9 @@
 
 The Gold sequence comes from py3gpp. The resource mapping follows TS 38.211
 section 6.4.1.1.3 for PUSCH without transform precoding, with subcarrier k and
-sequence index n counted from common resource block 0.
+sequence index n counted from common resource block 0. For transform precoding
+the pilot of the j-th DMRS RE of the allocation is the j-th value that firmware
+wrote for that DMRS symbol, with no cover applied by the block.
 """
 
 import argparse
@@ -29,6 +31,10 @@ PASS_EST2 = 1
 ABORT_NONE = 0
 ABORT_FLUSH = 1
 ABORT_RESET = 2
+DFTS_PRB_COUNTS = [n for n in range(1, 271)
+                   if all(f in (2, 3, 5) for f in
+                          [p for p in range(2, n + 1) if n % p == 0 and
+                           all(p % d for d in range(2, p))])]
 
 
 def c_init(slot, symbol, layer, scramble):
@@ -117,6 +123,8 @@ def command_entries(job, command, sequences):
                 maps[(index, second)] = layer_map(job, job["layers"][index], symbol, second,
                                                   sequences)
     order = entry_order(job, pair)
+    if job.get("dfts"):
+        return dfts_entries(job, command, order)
     entries = []
     for position, (sc, second) in enumerate(order):
         layers = 0
@@ -129,8 +137,73 @@ def command_entries(job, command, sequences):
             layers = (layers << 3) | (present << 2) | (neg_i << 1) | neg_q
         last = int(position == len(order) - 1)
         symbol = command["symbol"] + second
-        entries.append((sc << 18) | (symbol << 14) | (second << 13) | (last << 12) | layers)
+        entries.append(((sc << 18) | (symbol << 14) | (second << 13) | (last << 12) | layers, 0))
     return entries
+
+
+def dfts_entries(job, command, order):
+    """Layer 0 only, on its comb, with the sequence value of its DMRS RE."""
+    first = SUBCARRIERS_PER_PRB * job["prb_start"]
+    delta = job["layers"][0]["delta"]
+    entries = []
+    for position, (sc, second) in enumerate(order):
+        k = sc - first
+        present = int(k % 2 == delta)
+        value = job["values"][command["number"] + second][k // 2] if present else 0
+        last = int(position == len(order) - 1)
+        symbol = command["symbol"] + second
+        entries.append(((sc << 18) | (symbol << 14) | (second << 13) | (last << 12) | (present << 2),
+                        value))
+    return entries
+
+
+def dfts_job(rng, name, prb_count, pair, positions, fast, prb_start=None, backpressure=0,
+             abort=ABORT_NONE, abort_after=0):
+    """A one-layer transform-precoded job: estimation commands and one sequence per DMRS symbol."""
+    if prb_start is None:
+        prb_start = int(rng.integers(0, CARRIER_PRBS - prb_count + 1))
+    group = int(rng.integers(0, 2))
+    layers = [random_layer(rng, 0) for _ in range(LAYERS)]
+    layers[0]["group"] = group
+    layers[0]["delta"] = group
+    width = 2 if pair else 1
+    symbols = [int(s) for s in sorted(rng.choice(np.arange(0, SYMBOLS_PER_SLOT - 1, 2 if pair
+                                                           else 1), positions, replace=False))]
+    commands = []
+    for pass_ in (PASS_EST1, PASS_EST2):
+        for index, symbol in enumerate(symbols):
+            commands.append({"pass": pass_, "symbol": symbol, "pair": int(pair),
+                             "number": width * index})
+    values = [[int(v) for v in rng.integers(0, 2**32, 6 * prb_count, dtype=np.uint64)]
+              for _ in range(width * positions)]
+    return {
+        "name": name, "carrier_start": int(rng.integers(0, 120)), "prb_start": prb_start,
+        "prb_count": prb_count, "type2": 0, "slot": int(rng.integers(0, 20)),
+        "scramble": int(rng.integers(0, 2)), "enable": 1, "layers": layers,
+        "commands": commands, "backpressure": backpressure, "abort": abort,
+        "abort_after": abort_after, "dfts": 1, "fast": int(fast), "values": values,
+    }
+
+
+def dfts_jobs(rng):
+    jobs = []
+    # the largest allocation fills at one cycle per beat; its last beat holds 4 values
+    jobs.append(dfts_job(rng, "dr10_largest_270prb", 270, False, 2, True, prb_start=3))
+    # 240 PRBs fill every value of the last beat
+    jobs.append(dfts_job(rng, "dr10_full_last_beat_240prb", 240, False, 2, True, prb_start=0))
+    jobs.append(dfts_job(rng, "dfts_pairs_270prb", 270, True, 2, True, prb_start=0))
+    jobs.append(dfts_job(rng, "dfts_one_prb_top_edge", 1, False, 3, False,
+                         prb_start=CARRIER_PRBS - 1, backpressure=30))
+    jobs.append(dfts_job(rng, "dfts_flush_mid_symbol", 20, False, 2, False, backpressure=30,
+                         abort=ABORT_FLUSH, abort_after=70))
+    jobs.append(dfts_job(rng, "dfts_after_flush", 18, False, 4, False, backpressure=30))
+    for index in range(8):
+        pair = bool(rng.integers(0, 2))
+        jobs.append(dfts_job(rng, f"dfts_random_{index}",
+                             int(rng.choice(DFTS_PRB_COUNTS)), pair,
+                             int(rng.integers(1, 3 if pair else 5)), bool(rng.integers(0, 2)),
+                             backpressure=int(rng.choice([0, 30, 60]))))
+    return jobs
 
 
 def random_layer(rng, type2):
@@ -265,6 +338,8 @@ def write_job(out, job, sequences):
     out.write(f"case {job['name']}\n")
     out.write("job {carrier_start} {prb_start} {prb_count} {type2} {slot} {scramble} {enable} "
               "{backpressure} {abort} {abort_after}\n".format(**job))
+    if job.get("dfts"):
+        out.write(f"dfts {job['fast']}\n")
     for index, layer in enumerate(job["layers"]):
         out.write("layer {index} {nid0} {nid1} {nscid} {group} {delta} {wf_neg} {wt_neg}\n"
                   .format(index=index, **layer))
@@ -272,7 +347,13 @@ def write_job(out, job, sequences):
         entries = command_entries(job, command, sequences)
         out.write(f"cmd {command['pass']} {command['symbol']} {command['pair']} "
                   f"{len(entries)}\n")
-        out.write("".join(f"{entry:08x}\n" for entry in entries))
+        out.write("".join(f"{entry:08x} {value:08x}\n" for entry, value in entries))
+        if job.get("dfts"):
+            # the sequences of the command's symbols, in fill order
+            symbols = job["values"][command["number"]:command["number"] + 1 + command["pair"]]
+            out.write(f"seq {len(symbols)} {len(symbols[0])}\n")
+            for values in symbols:
+                out.write("".join(f"{value:08x}\n" for value in values))
     out.write("end\n")
 
 
@@ -287,6 +368,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     jobs = directed_jobs()
     jobs += [random_job(rng, f"random_{index}") for index in range(args.random_jobs)]
+    jobs += dfts_jobs(rng)
 
     keys = sorted(set().union(*(cinit_keys(job) for job in jobs)))
     with multiprocessing.Pool(args.jobs) as pool:

@@ -23,11 +23,23 @@ module tb_ckd_dmrs;
     int backpressure;
     int abort;
     int abort_after;
+    int dfts;
+    int fast;
     int layer[MaxLayers][LayerFields];
     gather_cmd_t commands[$];
     int counts[$];
     logic [31:0] expected[$];
+    logic [31:0] expected_seq[$];
+    logic [31:0] fill_values[$];
+    int fill_lengths[$];
   endclass
+
+  typedef struct {
+    logic [BeatBits-1:0] data;
+    int symbol;
+    int beat;
+    bit last;
+  } fill_beat_t;
 
   logic clk;
   logic rst_n;
@@ -36,7 +48,9 @@ module tb_ckd_dmrs;
   logic cmd_valid;
   logic cmd_ready;
   gather_cmd_t cmd;
+  logic seq_fill_valid;
   logic seq_fill_ready;
+  seq_fill_t seq_fill;
   logic pilot_valid;
   logic pilot_ready;
   pilot_t pilot;
@@ -52,9 +66,9 @@ module tb_ckd_dmrs;
       .pilot_cmd_valid_i(cmd_valid),
       .pilot_cmd_ready_o(cmd_ready),
       .pilot_cmd_i      (cmd),
-      .seq_fill_valid_i (1'b0),
+      .seq_fill_valid_i (seq_fill_valid),
       .seq_fill_ready_o (seq_fill_ready),
-      .seq_fill_i       ('0),
+      .seq_fill_i       (seq_fill),
       .pilot_valid_o    (pilot_valid),
       .pilot_ready_i    (pilot_ready),
       .pilot_o          (pilot),
@@ -121,6 +135,21 @@ module tb_ckd_dmrs;
             ) != 8 || index >= MaxLayers)
           fail_parse(path, "layer");
         foreach (fields[field]) item.layer[index][field] = fields[field];
+      end else if (token == "dfts") begin
+        if ($fscanf(fd, "%d", item.fast) != 1) fail_parse(path, "dfts");
+        item.dfts = 1;
+      end else if (token == "seq") begin
+        int symbols;
+        int length;
+        if ($fscanf(fd, "%d %d", symbols, length) != 2) fail_parse(path, "seq");
+        for (int symbol = 0; symbol < symbols; symbol++) begin
+          item.fill_lengths.push_back(length);
+          for (int index = 0; index < length; index++) begin
+            logic [31:0] value;
+            if ($fscanf(fd, "%h", value) != 1) fail_parse(path, "sequence value");
+            item.fill_values.push_back(value);
+          end
+        end
       end else if (token == "cmd") begin
         int pass;
         int symbol;
@@ -136,8 +165,10 @@ module tb_ckd_dmrs;
         item.counts.push_back(count);
         for (int entry = 0; entry < count; entry++) begin
           logic [31:0] word;
-          if ($fscanf(fd, "%h", word) != 1) fail_parse(path, "pilot");
+          logic [31:0] value;
+          if ($fscanf(fd, "%h %h", word, value) != 2) fail_parse(path, "pilot");
           item.expected.push_back(word);
+          item.expected_seq.push_back(value);
         end
       end else if (token == "end") begin
         if (item == null || item.commands.size() == 0) fail_parse(path, "case without commands");
@@ -157,7 +188,7 @@ module tb_ckd_dmrs;
     for (int bit_index = 0; bit_index < $bits(job_t); bit_index++) begin
       value[bit_index] = 1'($urandom_range(1));
     end
-    value.dfts = 1'b0;
+    value.dfts = item.dfts[0];
     value.carrier_start = CrbWidth'(item.carrier_start);
     value.prb_start = prb_t'(item.prb_start);
     value.prb_count = prb_t'(item.prb_count);
@@ -190,6 +221,7 @@ module tb_ckd_dmrs;
 
   // checker state
   logic [31:0] expected[$];
+  logic [31:0] expected_seq[$];
   int errors;
   int checked;
   int backpressure;
@@ -203,6 +235,7 @@ module tb_ckd_dmrs;
   int case_bubbles;
   bit case_started;
   int case_received;
+  bit timing_off;
 
   // random backpressure
   always @(posedge clk) begin
@@ -228,7 +261,8 @@ module tb_ckd_dmrs;
         end else begin
           latency = int'(cycle - accept_cycle[0]);
           if (latency > latency_max) latency_max = latency;
-          if (accept_idle[0]) begin
+          // a sequence command waits for its fill, so only Gold positioning is timed
+          if (accept_idle[0] && !timing_off) begin
             latency_checked++;
             if (latency > latency_max_idle) latency_max_idle = latency;
             if (latency > PositionCycles) begin
@@ -253,15 +287,18 @@ module tb_ckd_dmrs;
           errors++;
         end else begin
           logic [31:0] want;
+          logic [31:0] want_seq;
           want = expected.pop_front();
+          want_seq = expected_seq.pop_front();
           checked++;
-          if (actual !== want || pilot.seq_value !== '0) begin
+          if (actual !== want || pilot.seq_value !== want_seq) begin
             if (errors < 20) begin
-              $display("error: pilot %08x, expected %08x (sc %0d symbol %0d)", actual, want,
-                       want[31:18], want[17:14]);
+              $display("error: pilot %08x seq %08x, expected %08x seq %08x (sc %0d symbol %0d)",
+                       actual, pilot.seq_value, want, want_seq, want[31:18], want[17:14]);
             end
             errors++;
           end
+          if (want_seq != '0) seq_checked++;
         end
         if (pilot.last) begin
           expect_first <= 1'b1;
@@ -273,16 +310,85 @@ module tb_ckd_dmrs;
     end
   end
 
+  // sequence fill: beats of eight values, valid every cycle in a fast case
+  fill_beat_t fill_queue[$];
+  int fill_rate;
+  bit fill_fast;
+  int fill_checked;
+  int fill_beats_taken;
+  int seq_checked;
+  longint unsigned fill_last_cycle;
+  int fill_last_symbol;
+
+  function automatic void queue_fills(dmrs_case item);
+    int offset;
+    offset = 0;
+    foreach (item.fill_lengths[symbol]) begin
+      int length;
+      int beats;
+      length = item.fill_lengths[symbol];
+      beats  = (length + 7) / 8;
+      for (int beat = 0; beat < beats; beat++) begin
+        fill_beat_t entry;
+        entry.data = '0;
+        for (int word = 0; word < 8; word++) begin
+          if (8 * beat + word < length) begin
+            entry.data[32*word+:32] = item.fill_values[offset+8*beat+word];
+          end
+        end
+        entry.symbol = fill_symbol_base + symbol;
+        entry.beat   = beat;
+        entry.last   = beat == beats - 1;
+        fill_queue.push_back(entry);
+      end
+      offset += length;
+    end
+    fill_symbol_base += item.fill_lengths.size();
+  endfunction
+
+  int fill_symbol_base;
+  fill_beat_t fill_offered;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      seq_fill_valid <= 1'b0;
+    end else begin
+      if (seq_fill_valid && seq_fill_ready) begin
+        fill_beats_taken++;
+        // within a symbol every beat is taken the cycle after the one before it
+        if (fill_fast && fill_offered.beat != 0) begin
+          fill_checked++;
+          if (fill_offered.symbol != fill_last_symbol || cycle != fill_last_cycle + 1) begin
+            $display("error: fill beat %0d of symbol %0d taken %0d cycles after the one before",
+                     fill_offered.beat, fill_offered.symbol, cycle - fill_last_cycle);
+            errors++;
+          end
+        end
+        fill_last_cycle  = cycle;
+        fill_last_symbol = fill_offered.symbol;
+      end
+      if (!seq_fill_valid || seq_fill_ready) begin
+        seq_fill_valid <= 1'b0;
+        seq_fill <= seq_fill_t'({8{$urandom()}});
+        if (fill_queue.size() > 0 && (fill_fast || $urandom_range(99) >= fill_rate)) begin
+          fill_offered = fill_queue.pop_front();
+          seq_fill_valid <= 1'b1;
+          seq_fill.data  <= fill_offered.data;
+        end
+      end
+    end
+  end
+
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
 
   task automatic wait_idle();
     int waited = 0;
-    while (!idle || expected.size() > 0) begin
+    while (!idle || expected.size() > 0 || fill_queue.size() > 0 || seq_fill_valid) begin
       @(posedge clk);
       waited++;
-      if (waited > IdleTimeout * 8) $fatal(1, "unit not idle after %0d cycles", waited);
+      if (waited > IdleTimeout * 40) $fatal(1, "unit not idle after %0d cycles", waited);
     end
   endtask
 
@@ -290,7 +396,8 @@ module tb_ckd_dmrs;
     for (int index = first; index < item.commands.size(); index++) begin
       if (item.backpressure != 0) begin
         wait_cycles($urandom_range(2));
-        if ($urandom_range(3) == 0) begin
+        // a filled sequence bank keeps the unit busy until its command comes
+        if ($urandom_range(3) == 0 && item.dfts == 0) begin
           while (!idle) @(posedge clk);
         end
       end
@@ -315,7 +422,12 @@ module tb_ckd_dmrs;
     case_started = 1'b0;
     case_received = 0;
     foreach (item.expected[index]) expected.push_back(item.expected[index]);
-    bubble_free = item.backpressure == 0;
+    foreach (item.expected_seq[index]) expected_seq.push_back(item.expected_seq[index]);
+    fill_fast  = item.fast != 0;
+    timing_off = item.dfts != 0;
+    fill_rate  = item.backpressure;
+    queue_fills(item);
+    bubble_free = item.backpressure == 0 && item.dfts == 0;
     foreach (item.counts[index]) bubble_free &= item.counts[index] >= BubbleFreeEntries;
 
     if (item.abort == AbortNone) begin
@@ -352,6 +464,8 @@ module tb_ckd_dmrs;
         @(negedge clk);
       end
       expected.delete();
+      expected_seq.delete();
+      fill_queue.delete();
       accept_cycle.delete();
       accept_idle.delete();
       expect_first = 1'b1;
@@ -359,6 +473,8 @@ module tb_ckd_dmrs;
       if (item.abort == AbortReset) begin
         // the whole job again, its first command in the first cycle after reset
         foreach (item.expected[index]) expected.push_back(item.expected[index]);
+        foreach (item.expected_seq[index]) expected_seq.push_back(item.expected_seq[index]);
+        queue_fills(item);
         rst_n = 1'b1;
         cmd_valid = 1'b1;
         cmd = item.commands[0];
@@ -395,6 +511,12 @@ module tb_ckd_dmrs;
     latency_max = 0;
     latency_max_idle = 0;
     latency_checked = 0;
+    seq_checked = 0;
+    fill_checked = 0;
+    fill_beats_taken = 0;
+    fill_symbol_base = 0;
+    fill_last_symbol = -1;
+    fill_last_cycle = 0;
     flush = 1'b0;
     cmd_valid = 1'b0;
     cmd = '0;
@@ -407,15 +529,17 @@ module tb_ckd_dmrs;
     foreach (cases[index]) run_case(cases[index]);
     wait_idle();
 
-    if (!seq_fill_ready) begin
-      $display("error: sequence fill not ready");
+    if (seq_checked == 0 || fill_checked == 0) begin
+      $display("error: no sequence pilot or fast fill was checked");
       errors++;
     end
     if (latency_checked == 0) begin
       $display("error: no command was timed from idle");
       errors++;
     end
-    $display("cases %0d, pilots checked %0d, errors %0d", cases.size(), checked, errors);
+    $display(
+        "cases %0d, pilots checked %0d, sequence values %0d, fill beats %0d (%0d timed), errors %0d",
+        cases.size(), checked, seq_checked, fill_beats_taken, fill_checked, errors);
     $display("command to first pilot: at most %0d cycles from idle (%0d commands), %0d overall",
              latency_max_idle, latency_checked, latency_max);
     if (errors != 0) $fatal(1, "FAIL");
