@@ -7,6 +7,7 @@ module tb_dma;
   localparam longint unsigned LlrRegion = 64'h2_0000_0000;
   localparam longint unsigned DescRegion = 64'h3_0000_0000;
   localparam longint unsigned RecordRegion = 64'h4_0000_0000;
+  localparam longint unsigned SeqRegion = 64'h5_0000_0000;
   localparam int unsigned TimeoutCycles = 400000;
   localparam logic [IdWidth-1:0] StrayId = IdWidth'(3);
   localparam int RateSkip = 64;
@@ -58,6 +59,7 @@ module tb_dma;
   logic grid_data_ready = 1'b0;
   grid_t grid_data;
   logic seq_fill_valid;
+  logic seq_fill_ready;
   seq_fill_t seq_fill;
   logic llr_valid = 1'b0;
   logic llr_ready;
@@ -95,7 +97,7 @@ module tb_dma;
       .grid_data_ready_i(grid_data_ready),
       .grid_data_o      (grid_data),
       .seq_fill_valid_o (seq_fill_valid),
-      .seq_fill_ready_i (1'b1),
+      .seq_fill_ready_i (seq_fill_ready),
       .seq_fill_o       (seq_fill),
       .llr_valid_i      (llr_valid),
       .llr_ready_o      (llr_ready),
@@ -112,6 +114,7 @@ module tb_dma;
   int latency_min = 4;
   int latency_max = 4;
   int grid_error_rate = 0;
+  int seq_error_rate = 0;
   int desc_error_rate = 0;
   int write_error_rate = 0;
   int stray_rate = 0;
@@ -168,6 +171,7 @@ module tb_dma;
 
   // counters checked against the dut's pulses
   int grid_error_beats = 0;
+  int seq_error_beats = 0;
   int desc_error_beats = 0;
   int llr_error_bursts = 0;
   int record_error_bursts = 0;
@@ -289,6 +293,7 @@ module tb_dma;
         ar.error = 0;
         check_burst("AR", ar.addr, ar.len, axi_req.ar.size, axi_req.ar.burst);
         if (ar.id == IdWidth'(ReadIdGrid)) ar.error = chance(grid_error_rate);
+        else if (ar.id == IdWidth'(ReadIdSeq)) ar.error = chance(seq_error_rate);
         else if (ar.id == IdWidth'(ReadIdDesc)) ar.error = chance(desc_error_rate);
         else fail($sformatf("AR with id %0d", ar.id));
         if (ar.id == IdWidth'(ReadIdDesc)) begin
@@ -390,6 +395,7 @@ module tb_dma;
         axi_rsp.r.resp <= head.error ? RespSlvErr : RespOkay;
         axi_rsp.r.last <= (r_beat == head.len);
         if (head.error && head.id == IdWidth'(ReadIdGrid)) grid_error_beats++;
+        if (head.error && head.id == IdWidth'(ReadIdSeq)) seq_error_beats++;
         if (head.id == IdWidth'(ReadIdDesc)) begin
           desc_beat_t e;
           e.data  = memory_beat(head.addr + longint'(32 * r_beat));
@@ -462,7 +468,6 @@ module tb_dma;
         if (llr_writes_open()) fail("job_done with llr writes still in flight");
       end
       if (status.idle != idle) fail("status idle differs from idle_o");
-      if (seq_fill_valid) fail("sequence fill valid");
     end
   end
 
@@ -671,6 +676,47 @@ module tb_dma;
     end
   end
 
+  // sequence fill beats: eight values of one DMRS symbol, realigned from the image
+  typedef struct {
+    logic [BeatBits-1:0] data;
+    logic [BeatBits-1:0] mask;
+  } fill_expect_t;
+
+  fill_expect_t fill_expect[$];
+  bit checking_fill = 1;
+  int fill_seen = 0;
+  bit fill_stalled = 0;
+  seq_fill_t fill_stalled_value;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_fill_ready <= 1'b0;
+      fill_stalled = 0;
+    end else begin
+      if (fill_stalled) begin
+        if (!seq_fill_valid) fail("fill valid dropped before it was taken");
+        else if (seq_fill != fill_stalled_value) fail("fill beat changed before it was taken");
+      end
+      if (seq_fill_valid && seq_fill_ready && checking_fill) begin
+        if (fill_expect.size() == 0) begin
+          fail("sequence fill beat without an expected one");
+        end else begin
+          fill_expect_t e;
+          e = fill_expect.pop_front();
+          fill_seen++;
+          if ((seq_fill.data & e.mask) != (e.data & e.mask))
+            fail(
+                $sformatf(
+                "fill beat %0d: %h, expected %h", fill_seen, seq_fill.data & e.mask, e.data & e.mask
+                ));
+        end
+      end
+      fill_stalled = !flush && seq_fill_valid && !seq_fill_ready;
+      fill_stalled_value = seq_fill;
+      seq_fill_ready <= chance(consumer_ready_rate);
+    end
+  end
+
   // job setup
   typedef struct {
     int antennas_mask;
@@ -682,6 +728,10 @@ module tb_dma;
     int layer_stream[MaxLayers];
     int stream_qm[MaxStreams];
     longint unsigned llr_base[MaxStreams];
+    bit dfts;
+    bit pair;
+    longint unsigned seq_base;
+    longint unsigned seq_stride;
   } job_plan_t;
 
   byte unsigned stream_expect[MaxStreams][$];
@@ -712,6 +762,25 @@ module tb_dma;
           32 * longint'($urandom_range(20000));
     end
     for (int k = 0; k < MaxLayers; k++) plan.layer_stream[k] = $urandom_range(3);
+    plan.dfts = 0;
+    plan.pair = 0;
+    plan.seq_base = 0;
+    plan.seq_stride = 0;
+    return plan;
+  endfunction
+
+  // a DFT-s-OFDM plan; the sequence image starts at any word of a beat
+  function automatic job_plan_t dfts_plan(bit packed_rows);
+    job_plan_t plan;
+    plan = random_plan(packed_rows);
+    plan.dfts = 1;
+    plan.pair = $urandom_range(1);
+    plan.prb_count = $urandom_range(2) == 0 ? 270 : $urandom_range(270, 1);
+    plan.prb_start = $urandom_range(273 - plan.prb_count);
+    plan.layers_mask = 1;
+    plan.seq_stride = 24 * longint'(plan.prb_count) + 4 * longint'($urandom_range(40));
+    plan.seq_base = SeqRegion + 32 * longint'($urandom_range(20000)) +
+        4 * longint'($urandom_range(7));
     return plan;
   endfunction
 
@@ -730,7 +799,35 @@ module tb_dma;
       if (plan.layers_mask[k]) j.stream_enable[plan.layer_stream[k]] = 1'b1;
     end
     for (int s = 0; s < MaxStreams; s++) j.llr_base[s] = plan.llr_base[s];
+    j.dfts = plan.dfts;
+    j.double_symbol = plan.pair;
+    j.seq_base = plan.seq_base;
+    j.seq_stride = plan.seq_stride[31:0];
     return j;
+  endfunction
+
+  // fill beats of one estimation command, one sequence per DMRS symbol
+  function automatic void plan_fill(job_plan_t plan, gather_cmd_t g);
+    int values;
+    values = 6 * plan.prb_count;
+    for (int second = 0; second <= int'(plan.pair); second++) begin
+      int number;
+      longint unsigned start;
+      number = plan.pair ? 2 * int'(g.position) + second : int'(g.position);
+      start  = plan.seq_base + longint'(number) * plan.seq_stride;
+      for (int beat = 0; beat < (values + 7) / 8; beat++) begin
+        fill_expect_t e;
+        e.data = '0;
+        e.mask = '0;
+        for (int word = 0; word < 8; word++) begin
+          if (8 * beat + word < values) begin
+            e.data[32*word+:32] = memory_word(start + 4 * longint'(8 * beat + word));
+            e.mask[32*word+:32] = '1;
+          end
+        end
+        fill_expect.push_back(e);
+      end
+    end
   endfunction
 
   // gather commands of one job with their expected REs
@@ -742,7 +839,7 @@ module tb_dma;
     for (int c = 0; c < commands; c++) begin
       gather_cmd_t g;
       int first_index;
-      g.pair = $urandom_range(1);
+      g.pair = plan.dfts ? plan.pair : 1'($urandom_range(1));
       g.symbol = symbol_t'($urandom_range(g.pair ? 12 : 13));
       g.pass = pass_e'($urandom_range(2));
       g.position = position_t'($urandom_range(3));
@@ -778,6 +875,7 @@ module tb_dma;
           end
         end
       end
+      if (plan.dfts && g.pass != PassData) plan_fill(plan, g);
       grid_expect[first_index].first = 1;
       grid_expect[$].last = 1;
       grid_expect[$].last_of_pass = g.last_of_pass;
@@ -884,14 +982,15 @@ module tb_dma;
     plan_llrs(plan, transfers, $urandom_range(1));
     start_pulses = job_done_pulses;
     waited = 0;
-    while (grid_expect.size() != 0 || job_done_pulses == start_pulses) begin
+    while (grid_expect.size() != 0 || fill_expect.size() != 0 || job_done_pulses == start_pulses) begin
       @(posedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
         fail($sformatf(
-             "%s: timed out, %0d REs left, job_done %0d",
+             "%s: timed out, %0d REs and %0d fill beats left, job_done %0d",
              name,
              grid_expect.size(),
+             fill_expect.size(),
              job_done_pulses - start_pulses
              ));
         return;
@@ -949,6 +1048,7 @@ module tb_dma;
 
   // abort with bursts in flight, then a clean job on the same unit
   task automatic run_aborted_job(job_plan_t plan, int delay, string name);
+    bit seq_open;
     int waited;
     int ready_rate;
     @(posedge clk);
@@ -957,8 +1057,11 @@ module tb_dma;
     plan_gathers(plan, 4);
     plan_llrs(plan, 3000, 1);
     wait_cycles(delay);
-    waited = 0;
-    while (!reads_open() || !writes_open()) begin
+    waited   = 0;
+    // a DFT-s-OFDM job is aborted with sequence bursts in flight
+    seq_open = !plan.dfts;
+    while (!reads_open() || !writes_open() || !seq_open) begin
+      seq_open = seq_open || (read_queue[ReadIdSeq].size() > 0);
       @(posedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
@@ -971,16 +1074,21 @@ module tb_dma;
     ready_rate = consumer_ready_rate;
     consumer_ready_rate = 0;
     waited = 0;
-    while (!grid_est_valid && !grid_data_valid) begin
+    // a DFT-s-OFDM job is aborted in a cycle with a sequence burst outstanding instead
+    while (plan.dfts ? (read_queue[ReadIdSeq].size() == 0) : (!grid_est_valid && !grid_data_valid))
+    begin
       @(posedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
-        fail($sformatf("%s: no grid entry before the abort", name));
+        fail($sformatf("%s: no grid entry or sequence burst before the abort", name));
         break;
       end
     end
     abort <= 1'b1;
     checking_grid = 0;
+    checking_fill = 0;
+    if (plan.dfts && read_queue[ReadIdSeq].size() == 0)
+      fail($sformatf("%s: no sequence burst in flight at the abort", name));
     // a lane that no job enables again keeps a value the bench never saw
     lane_known = '0;
     wait_cycles($urandom_range(40, 5));
@@ -1006,7 +1114,9 @@ module tb_dma;
     abort <= 1'b0;
     consumer_ready_rate = ready_rate;
     grid_expect.delete();
+    fill_expect.delete();
     checking_grid = 1;
+    checking_fill = 1;
     clear_llr_regions();
     $display("%s: aborted after %0d cycles, drained at cycle %0d", name, delay, cycle);
   endtask
@@ -1074,6 +1184,7 @@ module tb_dma;
     desc_queue.delete();
     record_queue.delete();
     grid_expect.delete();
+    fill_expect.delete();
     desc_expect.delete();
     desc_addresses.delete();
     records_sent.delete();
@@ -1154,6 +1265,27 @@ module tb_dma;
       check_records();
     end
 
+    // sequence reads of DFT-s-OFDM jobs beside the grid
+    for (int n = 0; n < 4; n++) begin
+      job_plan_t plan;
+      plan = dfts_plan(n % 2 == 0);
+      if (n == 0) plan.pair = 0;
+      if (n == 1) plan.pair = 1;
+      run_job(plan, $urandom_range(6, 3), $urandom_range(600, 20), $sformatf("sequence %0d", n));
+    end
+
+    // sequences across 4 KB boundaries at every word offset
+    for (int n = 0; n < 8; n++) begin
+      job_plan_t plan;
+      plan = dfts_plan(1);
+      plan.prb_count = 270;
+      plan.prb_start = 0;
+      plan.seq_stride = 4096 + 4 * longint'($urandom_range(100));
+      plan.seq_base = SeqRegion + 4096 * longint'($urandom_range(1000) + 1) -
+          32 * longint'($urandom_range(20)) + 4 * longint'(n);
+      run_job(plan, 3, 50, $sformatf("sequence across 4 KB, word offset %0d", n));
+    end
+
     // every word offset within a beat, four antennas at a time
     for (int n = 0; n < 2; n++) begin
       job_plan_t plan;
@@ -1176,10 +1308,12 @@ module tb_dma;
     end
 
     // aborts with bursts in flight, each followed by a clean job
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < 5; n++) begin
       job_plan_t plan;
-      plan = random_plan(1);
-      run_aborted_job(plan, $urandom_range(600, 30), $sformatf("abort %0d", n));
+      plan = n < 3 ? random_plan(1) : dfts_plan(1);
+      // sequences are read ahead of the grid, so their aborts come early
+      run_aborted_job(plan, n < 3 ? $urandom_range(600, 30) : $urandom_range(40, 5), $sformatf(
+                      "abort %0d", n));
       plan = random_plan(0);
       run_job(plan, 3, 500, $sformatf("after abort %0d", n));
     end
@@ -1206,6 +1340,12 @@ module tb_dma;
       for (int k = 0; k < MaxStreams; k++) plan.stream_qm[k] = 8;
       run_job(plan, 3, 800, "errors");
       check_records();
+      seq_error_rate = 30;
+      plan = dfts_plan(1);
+      plan.prb_count = 270;
+      plan.prb_start = $urandom_range(3);
+      run_job(plan, 4, 200, "sequence read errors");
+      seq_error_rate   = 0;
       grid_error_rate  = 0;
       desc_error_rate  = 0;
       write_error_rate = 0;
@@ -1230,8 +1370,12 @@ module tb_dma;
 
     // pulse totals
     wait_cycles(10);
-    if (read_error_pulses != grid_error_beats)
-      fail($sformatf("read_error pulses %0d, error beats %0d", read_error_pulses, grid_error_beats
+    if (read_error_pulses != grid_error_beats + seq_error_beats)
+      fail($sformatf(
+           "read_error pulses %0d, grid error beats %0d, sequence error beats %0d",
+           read_error_pulses,
+           grid_error_beats,
+           seq_error_beats
            ));
     if (write_error_pulses != llr_error_bursts)
       fail($sformatf(
@@ -1244,7 +1388,8 @@ module tb_dma;
     if (unexpected_pulses != strays_sent)
       fail($sformatf("unexpected pulses %0d, strays %0d", unexpected_pulses, strays_sent));
     if (desc_expect.size() != 0) fail("descriptor beats missing");
-    if (grid_error_beats == 0 || llr_error_bursts == 0 || record_error_bursts == 0 ||
+    if (grid_error_beats == 0 || seq_error_beats == 0 || llr_error_bursts == 0 ||
+        record_error_bursts == 0 ||
         desc_error_beats == 0 || strays_sent == 0)
       fail("an error case was never exercised");
     $display(
