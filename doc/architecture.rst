@@ -230,6 +230,37 @@ Reports travel in band down the chain (ckd_fint to ckd_tint to ckd_wgt to
 ckd_eq to ckd_llr), so every hop is between units that are clocked at that
 time. A job with no data REs still sends its last transfer.
 
+DFT-s-OFDM pilots
+-----------------
+
+The pilots of a DFT-s-OFDM job are the low-PAPR sequence values that firmware
+writes to memory, one sequence per DMRS symbol. ckd_dma reads the sequence of
+every DMRS symbol of each estimation gather command, in both passes, on its own
+read ID (``ckd_dma_seq``). The bursts follow the grid's rules: at most 16
+beats, none across a 4 KB boundary, and each issued only when its 32-beat
+sequence buffer has room for the whole burst. The buffer is a 1R1W RAM whose
+output register holds the next beat. A realigning stage combines it with the
+previous beat, so every fill beat carries eight consecutive values of one
+symbol, value 8i to 8i+7 in beat i, whatever the word offset of the sequence
+in memory. An abort stops the bursts and drops the returning data like grid
+data, and a read error response on sequence data ends the job with
+BUS_ERROR.
+
+ckd_dmrs writes each fill beat into one 256-bit word of its sequence RAM
+(``ckd_dmrs_seq``), two single-port banks of 203 words through ``ckd_ram_sp``,
+enough for the 1,620 values of a 270-PRB symbol. Symbols fill the banks in
+turn, and a bank accepts beats only while it holds no unread symbol, so the
+fill runs at one beat per cycle until its bank is full. A single-symbol
+position reads one bank while the next position fills the other. A
+double-symbol position reads both banks, chunk by chunk as the grid arrives,
+so the next pair is filled only after the last pilot of the current pair. A
+pilot command of a DFT-s-OFDM job starts when its banks are full. The pilot
+generator reads a word at the first of its eight values, and the RAM output
+holds the word while the next stage picks each value, so every word is read
+once per symbol and a bank is selected only on the cycles that access it.
+Layer 0 gets the value as ``seq_value`` and zero sign bits, and ckd_ls forms
+its LS estimate with a complex multiply instead of the QPSK sign flips.
+
 Rates and cycle budget
 ----------------------
 
@@ -282,6 +313,9 @@ before that job has written it.
    * - write buffers
      - ckd_dma
      - 4 streams × 32 beats × 256 bits
+   * - sequence buffer
+     - ckd_dma
+     - 32 beats × 256 bits
    * - sequence RAM
      - ckd_dmrs
      - 2 × 203 × 256 bits, one fill beat per word

@@ -106,7 +106,9 @@ design as it stands.
        eight, holding RREADY low for about 1,400 cycles.
      - low
      - Sequence RAM words are 256 bits, one fill beat per word.
-     - Not built: the sequence-RAM path comes with the DFT-s-OFDM pilots.
+     - ckd_dmrs bench, ``dr10_largest_270prb`` and
+       ``dr10_full_last_beat_240prb``: every beat of a symbol's fill is taken
+       one cycle after the one before it, and every value reaches its pilot.
    * - DR-11
      - With one exponent per PRB and 16-bit mantissas, later LDL pivots at
        30 dB kept only a few significant bits.

@@ -99,7 +99,7 @@ data of one client returns in order. At most ``MaxReads`` read bursts and
      - up to 16 beats, 4-byte aligned data extracted from whole beats
    * - Sequence reads (DFT-s-OFDM)
      - AR 2
-     - up to 16 beats
+     - up to 16 beats, 4-byte aligned data extracted from whole beats
    * - LLR writes and completion records
      - AW 0
      - LLR bursts of up to 16 beats; a record is one 2-beat burst
@@ -128,6 +128,30 @@ OFDM symbol *l* (0 to 13 within the slot) and carrier-relative subcarrier *k*
 and the symbol stride need only be 4-byte aligned, so rows can be packed (a
 273-PRB row is 13,104 bytes) and each antenna can start at its own offset
 within a 32-byte beat. Only the REs of the job's PRB range and symbols are read.
+
+DMRS sequences
+~~~~~~~~~~~~~~
+
+A DFT-s-OFDM job takes its pilots from memory. Firmware writes one sequence
+for every DMRS symbol of the job before the job's slot is released, and keeps
+it unchanged until the job's record is written. The DMRS symbols of the job
+are numbered n = 0, 1, ... in increasing symbol order, counting both symbols
+of a double-symbol position, and the sequence of symbol n starts at
+``seq_base + n * seq_stride``.
+
+A sequence of a job with N PRBs holds 6·N values of 32 bits, one for every
+DMRS RE of the allocation. Value j belongs to allocation subcarrier
+k = 2j + Δ of layer 0. Each value has 16-bit I at the lower address and 16-bit
+Q above it, both two's complement in Q2.14, so a value of magnitude 1 is
+written as ``round(2^14 * sqrt(2) * r)`` per component. The cover codes w_f
+and w_t of the layer must already be applied, because the block applies none
+to a sequence value. The numerics chapter gives the pilot format in full.
+
+``seq_base`` and ``seq_stride`` need only be 4-byte aligned, and a sequence
+may start at any word of a 32-byte beat and cross 4 KB boundaries. The block
+reads whole beats, so the words before the first value and after the last
+value in those beats are read and ignored. Every sequence is read twice, once
+in each estimation pass.
 
 LLRs
 ~~~~

@@ -14,14 +14,6 @@ Features not built
 
    * - Feature
      - State
-   * - DFT-s-OFDM sequence pilots
-     - The sequence-RAM path of ckd_dmrs and the sequence reads of ckd_dma
-       are not built. ckd_dmrs ties the sequence-fill ready high and emits
-       QPSK signs, so DFT-s-OFDM jobs use wrong pilots. The top-level cases
-       ``case_dfts_bpsk_qpsk``, ``case_dfts_low_snr`` and
-       ``case_mixed_slot_16`` fail on the first pilot. The DR-10 test is not
-       written. ckd_tdec, the DFT-s-OFDM parts of ckd_eq, ckd_wgt, ckd_cov
-       and ckd_llr are built and pass their unit benches.
    * - Top-level formal properties
      - No proof yet that no valid reaches a gated unit (the concurrent
        assertion in ``ckd_top`` runs in every simulation) or that a
@@ -38,14 +30,7 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure
-   * - ``case_dfts_bpsk_qpsk``, ``case_dfts_low_snr``, ``case_mixed_slot_16``
-     - DFT-s-OFDM pilots, see above.
+No test is listed in ``dv/tests/known_failing.txt``.
 
 Weaknesses
 ----------
@@ -67,6 +52,10 @@ Weaknesses
   to depth 84 and proves the table stage by stage; the engine at larger
   offsets is covered by simulation only. The ckd_dma write-once proof is
   bounded at depth 14.
+* DFT-s-OFDM jobs with double-symbol DMRS have no top-level model case. They
+  run in the ckd_dmrs and ckd_dma benches only. Each pair takes both sequence
+  banks, so the fill of the next pair waits for the last pilot of the current
+  one and the pilot stream stops for the fill, about 2·6N/8 beats per pair.
 * The DMRS position table rows for double-symbol duration 4 and for mapping
   type B durations 5 to 7 were typed from the standard and have been checked
   against one other reading of it only.

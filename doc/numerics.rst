@@ -159,6 +159,15 @@ pilot is present at k, the LS value (Q17.0, 18 bits)::
     ls_la(k) = cmulc(y_a(k), p_l(k), 18, 14)
 
 For a QPSK pilot this is the exact sum ``±yr ± yi`` and needs no multiplier.
+For a DFT-s-OFDM pilot p is the 16-bit sequence value itself (pr, pi), and
+the LS value is the full complex product::
+
+    ls_re = sat(rnd(yr*pr + yi*pi, 14), 18)
+    ls_im = sat(rnd(yi*pr - yr*pi, 14), 18)
+
+The products are exact and each sum fits 33 bits. Only the real part with
+``yr = yi = pr = pi = -2^15`` reaches 2^17 after the rounding, and it is
+saturated to 2^17 - 1.
 
 In pass 1 ``v = ls``. In pass 2 the layer's timing ramp is removed first::
 

@@ -181,8 +181,10 @@ is a concurrent assertion in the RTL. The proofs are not yet part of CI.
        matrix tables
      - unbounded (the map is linear, so the 31 unit vectors cover every state)
    * - ``dma`` read
-     - one response per read burst and per ID, unexpected responses flagged
-       exactly, at most MaxReads outstanding, no 4 KB crossing
+     - one response per read burst and per ID (descriptor, grid and
+       sequence), unexpected responses flagged exactly, an error response on
+       grid or sequence data reported once, at most MaxReads outstanding, no
+       4 KB crossing
      - unbounded (abc pdr); IdWidth 2, MaxReads 4, two antennas
    * - ``dma`` write
      - one response per write burst, unexpected responses flagged exactly, at

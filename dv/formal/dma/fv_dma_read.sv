@@ -14,6 +14,10 @@ module fv_dma_read
     input logic [47:0] burst_addr_i,
     input logic [ 3:0] burst_len_i,
 
+    input logic        seq_burst_valid_i,
+    input logic [47:0] seq_burst_addr_i,
+    input logic [ 3:0] seq_burst_len_i,
+
     input logic       ar_ready_i,
     input logic       r_valid_i,
     input logic [1:0] r_id_i,
@@ -36,6 +40,8 @@ module fv_dma_read
   localparam int unsigned Ids = 4;
 
   logic burst_ready;
+  logic seq_burst_ready;
+  logic seq_beat_valid;
   logic desc_req_ready;
   logic desc_beat_valid;
   desc_beat_t desc_beat;
@@ -72,6 +78,11 @@ module fv_dma_read
       .beat_valid_o     (beat_valid),
       .beat_antenna_o   (beat_antenna),
       .beat_data_o      (beat_data),
+      .seq_burst_valid_i(seq_burst_valid_i),
+      .seq_burst_ready_o(seq_burst_ready),
+      .seq_burst_addr_i (seq_burst_addr_i),
+      .seq_burst_len_i  ({4'b0, seq_burst_len_i}),
+      .seq_beat_valid_o (seq_beat_valid),
       .ar_valid_o       (ar_valid),
       .ar_ready_i       (ar_ready_i),
       .ar_id_o          (ar_id),
@@ -101,6 +112,13 @@ module fv_dma_read
     burst_held_q <= {burst_antenna_bit_i, burst_addr_i, burst_len_i};
   end
 
+  logic seq_wait_q;
+  logic [51:0] seq_held_q;
+  always_ff @(posedge clk_i) begin
+    seq_wait_q <= rst_ni && seq_burst_valid_i && !seq_burst_ready && !abort_i;
+    seq_held_q <= {seq_burst_addr_i, seq_burst_len_i};
+  end
+
   logic desc_wait_q;
   desc_req_t desc_held_q;
   always_ff @(posedge clk_i) begin
@@ -115,8 +133,10 @@ module fv_dma_read
   logic r_valid_q;
   logic [1:0] r_id_q;
   logic r_last_q;
+  logic [1:0] r_resp_q;
   logic stray;
   logic stray_q;
+  logic data_error_q;
 
   assign stray = r_valid_q && (accepted_q[r_id_q] == '0);
 
@@ -126,8 +146,13 @@ module fv_dma_read
       r_valid_q <= 1'b0;
       r_id_q <= '0;
       r_last_q <= 1'b0;
+      r_resp_q <= '0;
       stray_q <= 1'b0;
+      data_error_q <= 1'b0;
     end else begin
+      r_resp_q <= r_resp_i;
+      data_error_q <= r_valid_q && !stray && (r_resp_q != RespOkay) &&
+          ((r_id_q == 2'(ReadIdGrid)) || (r_id_q == 2'(ReadIdSeq)));
       r_valid_q <= r_valid_i;
       r_id_q <= r_id_i;
       r_last_q <= r_last_i;
@@ -154,7 +179,14 @@ module fv_dma_read
     if (desc_wait_q) begin
       desc_request_held : assume (desc_req_valid_i && (desc_req_i == desc_held_q));
     end
+    if (seq_wait_q) begin
+      seq_request_held :
+      assume (seq_burst_valid_i && ({seq_burst_addr_i, seq_burst_len_i} == seq_held_q));
+    end
     descriptor_aligned : assume (desc_req_i.addr[7:0] == '0);
+    seq_burst_in_4k :
+    assume (13'(seq_burst_addr_i[11:0]) + 13'(seq_burst_len_i + 5'd1) * 13'd32 <= 13'h1000);
+    seq_burst_aligned : assume (seq_burst_addr_i[4:0] == '0);
     grid_burst_in_4k :
     assume (13'(burst_addr_i[11:0]) + 13'(burst_len_i + 5'd1) * 13'd32 <= 13'h1000);
     grid_burst_aligned : assume (burst_addr_i[4:0] == '0);
@@ -163,9 +195,9 @@ module fv_dma_read
       // every burst gets exactly one response: the dut's count follows the subordinate's
       outstanding_matches :
       assert (32'(outstanding) == 32'(accepted_q[ReadIdDesc]) + 32'(accepted_q[ReadIdGrid])
-          + (ar_valid ? 32'd1 : 32'd0));
+          + 32'(accepted_q[ReadIdSeq]) + (ar_valid ? 32'd1 : 32'd0));
 
-      only_client_ids : assert (accepted_q[ReadIdSeq] == '0 && accepted_q[3] == '0);
+      only_client_ids : assert (accepted_q[3] == '0);
 
       reads_within_limit : assert (outstanding <= CountWidth'(CfgFormal.MaxReads));
 
@@ -174,6 +206,14 @@ module fv_dma_read
 
       grid_beat_delivered :
       assert (!(r_valid_q && (r_id_q == 2'(ReadIdGrid)) && !stray && !abort_i) || beat_valid);
+
+      seq_beat_delivered :
+      assert (!(r_valid_q && (r_id_q == 2'(ReadIdSeq)) && !stray && !abort_i) || seq_beat_valid);
+
+      beats_apart : assert (!(beat_valid && seq_beat_valid));
+
+      // an error response on grid or sequence data is reported once, one cycle later
+      data_error_reported : assert (read_error == data_error_q);
 
       descriptor_one_at_a_time :
       assert (32'(accepted_q[ReadIdDesc]) + ((ar_valid && ar_id == 2'(ReadIdDesc)) ? 32'd1 : 32'd0)
@@ -189,12 +229,15 @@ module fv_dma_read
       // reachability of the cases the proof is about
       full_cover : cover (outstanding == CountWidth'(CfgFormal.MaxReads));
       mixed_cover : cover (accepted_q[ReadIdDesc] == 1 && accepted_q[ReadIdGrid] == 2);
+      seq_cover : cover (accepted_q[ReadIdSeq] == 2 && accepted_q[ReadIdGrid] == 1);
+      seq_error_cover :
+      cover (r_valid_q && !stray && (r_id_q == 2'(ReadIdSeq)) && (r_resp_q != RespOkay));
       stray_cover : cover (unexpected && outstanding != '0);
     end
   end
 
   // outputs that the properties do not use
   logic unused;
-  assign unused = ^{desc_beat_valid, desc_beat, beat_antenna, beat_data, read_error};
+  assign unused = ^{desc_beat_valid, desc_beat, beat_antenna, beat_data};
 
 endmodule

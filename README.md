@@ -78,9 +78,10 @@ Python 3.11 with NumPy.
   codes, slot sequencing, abort, bus and fatal errors, disable with rewind.
 - Per-unit clock gates that follow the job's phases, and enabled-cycle
   counters.
-- The transform decoder (IDFT up to 3,240 points) and pi/2-BPSK demapping are
-  built and pass their unit benches, but DFT-s-OFDM jobs do not run yet
-  because the sequence pilots are not built.
+- Single-layer DFT-s-OFDM jobs with pi/2-BPSK to 256QAM: pilots from the
+  low-PAPR sequences that firmware writes to memory (read on their own AXI ID
+  into a two-bank sequence RAM) and the transform decoder (IDFT up to 3,240
+  points).
 
 doc/known_issues.rst lists what does not work yet.
 
