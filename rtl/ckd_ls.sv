@@ -311,22 +311,26 @@ module ckd_ls
     );
   end
 
-  // sequence pilots, layer 0 only
-
-  for (genvar a = 0; a < NumAntennas; a++) begin : g_seq
-    ckd_cmul #(
-        .AWidth  (16),
-        .BWidth  (16),
-        .OutWidth(LsWidth),
-        .Shift   (PilotShift)
-    ) u_seq (
-        .clk_i (clk_i),
-        .en_i  (advance && dfts_q && lane_en_q[0][a]),
-        .conj_i(1'b1),
-        .a_i   (raw_q[0].y[a]),
-        .b_i   (raw_q[0].seq_value),
-        .p_o   (seq_ls[a])
-    );
+  // sequence pilots, layer 0 only. A DFT-s-OFDM job has one layer, so the ramp multipliers
+  // of layer 1 form its LS values; 2y with the ramp shift of 15 rounds like y with 14.
+  if (NumLayers < 2) begin : g_seq_own
+    for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
+      ckd_cmul #(
+          .AWidth  (16),
+          .BWidth  (16),
+          .OutWidth(LsWidth),
+          .Shift   (PilotShift)
+      ) u_seq (
+          .clk_i (clk_i),
+          .en_i  (advance && dfts_q && lane_en_q[0][a]),
+          .conj_i(1'b1),
+          .a_i   (raw_q[0].y[a]),
+          .b_i   (raw_q[0].seq_value),
+          .p_o   (seq_ls[a])
+      );
+    end
+  end else begin : g_seq_shared
+    assign seq_ls = ramped[1];
   end
 
   // stage 3: LS values and pilot position
@@ -395,6 +399,16 @@ module ckd_ls
     end
 
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
+      logic seq_lane;
+      logic [2*LsWidth-1:0] operand_a;
+      ramp_cplx_t operand_b;
+
+      assign seq_lane = (l == 1) && dfts_q;
+      assign operand_a = seq_lane ?
+          {LsWidth'(raw_q[0].y[a].q) << 1, LsWidth'(raw_q[0].y[a].i) << 1} : ls3_q[l][a];
+      assign operand_b = seq_lane ?
+          {RampWidth'(raw_q[0].seq_value.q), RampWidth'(raw_q[0].seq_value.i)} : ramp[l];
+
       ckd_cmul #(
           .AWidth  (LsWidth),
           .BWidth  (RampWidth),
@@ -402,10 +416,10 @@ module ckd_ls
           .Shift   (RampShift)
       ) u_ramp (
           .clk_i (clk_i),
-          .en_i  (advance && lane_en_q[l][a]),
-          .conj_i(1'b0),
-          .a_i   (ls3_q[l][a]),
-          .b_i   (ramp[l]),
+          .en_i  (advance && (seq_lane ? lane_en_q[0][a] : lane_en_q[l][a])),
+          .conj_i(seq_lane),
+          .a_i   (operand_a),
+          .b_i   (operand_b),
           .p_o   (ramped[l][a])
       );
     end
