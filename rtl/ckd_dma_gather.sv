@@ -48,8 +48,6 @@ module ckd_dma_gather
   localparam int unsigned BurstWidth = $clog2(BurstBeats);
   localparam int unsigned BufferPointerWidth = $clog2(BufferBeats);
   localparam int unsigned BufferCountWidth = $clog2(BufferBeats + 1);
-  localparam int unsigned LaneDepth = 3;
-  localparam int unsigned LaneCountWidth = $clog2(LaneDepth + 1);
   localparam int unsigned SpanDepth = 4;
   localparam int unsigned SegmentDepth = 32;
   localparam int unsigned ChunkSubcarriers = ChunkPrbs * SubcarriersPerPrb;
@@ -343,7 +341,6 @@ module ckd_dma_gather
   logic [LenWidth-1:0] burst_len_q;
 
   logic [MaxAntennas-1:0][$clog2(SpanDepth+1)-1:0] span_count;
-  logic [MaxAntennas-1:0] lane_push_ready;
   logic [$clog2(SegmentDepth+1)-1:0] segment_count;
 
   for (genvar a = 0; a < MaxAntennas; a++) begin : g_burst
@@ -447,12 +444,11 @@ module ckd_dma_gather
   assign burst_addr_o = burst_addr_q;
   assign burst_len_o = burst_len_q;
 
-  // read buffers and lane queues
+  // read buffers; each buffer's output register holds its lane's head beat
   logic [MaxAntennas-1:0] lane_valid;
   logic [MaxAntennas-1:0] lane_pop;
   logic [MaxAntennas-1:0][BeatBits-1:0] lane_beat;
-  logic [MaxAntennas-1:0][LaneCountWidth-1:0] lane_count;
-  logic [MaxAntennas-1:0] read_pending_q;
+  logic [MaxAntennas-1:0] head_valid_q;
   logic [MaxAntennas-1:0] buffer_write;
   logic [MaxAntennas-1:0][BufferCountWidth-1:0] stored_q;
   logic [MaxAntennas-1:0][BufferPointerWidth-1:0] write_pointer_q;
@@ -463,9 +459,7 @@ module ckd_dma_gather
     if (a < NumAntennas) begin : g_built
       assign buffer_write[a] = beat_valid_i && !clear &&
           (beat_antenna_i == AntennaWidth'(unsigned'(a)));
-      assign buffer_read[a] = (stored_q[a] != '0) && !clear &&
-          ((LaneCountWidth + 1)'(lane_count[a]) + (LaneCountWidth + 1)'(read_pending_q[a]) <
-           (LaneCountWidth + 1)'(LaneDepth));
+      assign buffer_read[a] = (stored_q[a] != '0) && !clear && (!head_valid_q[a] || lane_pop[a]);
     end else begin : g_absent
       assign buffer_write[a] = 1'b0;
       assign buffer_read[a]  = 1'b0;
@@ -477,12 +471,12 @@ module ckd_dma_gather
       write_pointer_q <= '0;
       read_pointer_q <= '0;
       stored_q <= '0;
-      read_pending_q <= '0;
+      head_valid_q <= '0;
     end else if (clear) begin
       write_pointer_q <= '0;
       read_pointer_q <= '0;
       stored_q <= '0;
-      read_pending_q <= '0;
+      head_valid_q <= '0;
     end else begin
       for (int unsigned a = 0; a < MaxAntennas; a++) begin
         if (buffer_write[a]) begin
@@ -493,8 +487,12 @@ module ckd_dma_gather
         end
         stored_q[a] <= stored_q[a] + BufferCountWidth'(buffer_write[a])
             - BufferCountWidth'(buffer_read[a]);
+        if (buffer_read[a]) begin
+          head_valid_q[a] <= 1'b1;
+        end else if (lane_pop[a]) begin
+          head_valid_q[a] <= 1'b0;
+        end
       end
-      read_pending_q <= buffer_read;
     end
   end
 
@@ -512,29 +510,11 @@ module ckd_dma_gather
           .rd_addr_i(read_pointer_q[a]),
           .rd_data_o(buffer_rdata[a])
       );
-
-      ckd_fifo #(
-          .T(logic [BeatBits-1:0]),
-          .Depth(LaneDepth)
-      ) u_lane (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .flush_i    (clear),
-          .in_valid_i (read_pending_q[a]),
-          .in_ready_o (lane_push_ready[a]),
-          .in_i       (buffer_rdata[a]),
-          .out_valid_o(lane_valid[a]),
-          .out_ready_i(lane_pop[a]),
-          .out_o      (lane_beat[a]),
-          .count_o    (lane_count[a])
-      );
     end else begin : g_absent
       assign buffer_rdata[a] = '0;
-      assign lane_valid[a] = 1'b0;
-      assign lane_beat[a] = '0;
-      assign lane_count[a] = '0;
-      assign lane_push_ready[a] = 1'b0;
     end
+    assign lane_valid[a] = head_valid_q[a];
+    assign lane_beat[a]  = buffer_rdata[a];
   end
 
   // realignment and output
@@ -631,7 +611,7 @@ module ckd_dma_gather
   // the entry held through an abort does not keep the drain waiting on its consumer
   assign idle_o = !a_valid_q && !b_valid_q && !c_valid_q && !d_valid_q && !e_valid_q &&
       (segment_count == '0) && (span_count == '0) && (left_q == '0) && !burst_valid_q &&
-      (reserved_q == '0) && !(|lane_valid) && !(|read_pending_q) && (!out_valid_q || abort_i);
+      (reserved_q == '0) && !(|head_valid_q) && (!out_valid_q || abort_i);
 
 `ifndef SYNTHESIS
   grid_held :
@@ -671,10 +651,6 @@ module ckd_dma_gather
           (stored_q[a] < reserved_q[a]))
     else $error("ckd_dma_gather: beat for antenna %0d without a reservation", a);
 
-    lane_no_overflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_pending_q[a] |-> lane_push_ready[a])
-    else $error("ckd_dma_gather: lane %0d queue overflow", a);
   end
 
   command_held :
