@@ -40,7 +40,9 @@ module ckd_ls
   localparam int unsigned PhaseWidth = 24;
   localparam int unsigned HalfPhase = PhaseWidth / 2;
   localparam int unsigned RotateWidth = 16;
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 8;
+  localparam int unsigned RotateSlots = (NumLayers + 1) / 2;
+  localparam int unsigned DelayWidth = 2;
   localparam int unsigned Slots = 3 * ChunkPrbs;
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned ChunkWidth = (ChunkPrbs > 1) ? $clog2(ChunkPrbs) : 1;
@@ -105,7 +107,7 @@ module ckd_ls
   pilot_pos_t pos_next;
   logic [NumLayers-1:0][NumAntennas-1:0][2*LsWidth-1:0] ls3_q;
   logic upper_half;
-  logic [NumLayers-1:0][NumAntennas-1:0][2*LsWidth-1:0] ramped;
+  logic [NumLayers-1:0][NumAntennas-1:0][2*LsWidth-1:0] rotated;
   ramp_cplx_t [NumLayers-1:0] ramp;
   cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] estimate;
   logic [PilotIndexWidth-1:0] emit_index_q;
@@ -134,6 +136,7 @@ module ckd_ls
   logic [RemWidth-1:0] last_resid_q;
   logic [NumLayers-1:0] layer_en_q;
   logic [NumLayers-1:0][NumAntennas-1:0] lane_en_q;
+  logic [RotateSlots-1:0][DelayWidth-1:0] delay_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,6 +150,7 @@ module ckd_ls
       last_resid_q    <= '0;
       layer_en_q      <= '0;
       lane_en_q       <= '0;
+      delay_q         <= '0;
     end else begin
       type2_q         <= job_i.dmrs_type2;
       double_q        <= job_i.double_symbol;
@@ -164,6 +168,15 @@ module ckd_ls
         3'b110:  last_resid_q <= 4'd9;
         default: last_resid_q <= 4'd11;
       endcase
+      // the second layer of a rotator slot waits while it shares its REs with the first
+      for (int unsigned slot = 0; slot < RotateSlots; slot++) begin
+        delay_q[slot] <= '0;
+        if (2 * slot + 1 < NumLayers && job_i.layer_enable[2*slot] &&
+            job_i.layer_enable[2*slot+1] &&
+            job_i.layer[2*slot].cdm_group == job_i.layer[2*slot+1].cdm_group) begin
+          delay_q[slot] <= job_i.dmrs_type2 ? 2'd2 : 2'd1;
+        end
+      end
       for (int unsigned l = 0; l < NumLayers; l++) begin
         layer_en_q[l] <= job_i.layer_enable[l];
         for (int unsigned a = 0; a < NumAntennas; a++) begin
@@ -184,8 +197,24 @@ module ckd_ls
   logic [Stages-1:0] valid_q;
   logic emit_q;
 
+  // an RE whose first-layer pilot would meet a delayed second-layer value of the RE D
+  // slots ahead waits one cycle; without bubbles the DMRS pattern keeps them apart
+  logic slot_clash;
+
+  always_comb begin
+    slot_clash = 1'b0;
+    for (int unsigned slot = 0; slot < RotateSlots; slot++) begin
+      if (2 * slot + 1 < NumLayers && delay_q[slot] != '0) begin
+        if (pilot_i.layer[2*slot].present && valid_q[delay_q[slot]-1] &&
+            tag_q[delay_q[slot]-1].present[2*slot+1]) begin
+          slot_clash = 1'b1;
+        end
+      end
+    end
+  end
+
   assign advance = ls_push_ready && resid_push_ready;
-  assign slope_ok = (grid_i.pass != PassEst2) || slope_held_q;
+  assign slope_ok = ((grid_i.pass != PassEst2) || slope_held_q) && !slot_clash;
   assign accept = advance && grid_valid_i && pilot_valid_i && slope_ok;
   assign grid_ready_o = advance && pilot_valid_i && slope_ok;
   assign pilot_ready_o = advance && grid_valid_i && slope_ok;
@@ -311,9 +340,11 @@ module ckd_ls
     );
   end
 
-  // sequence pilots, layer 0 only. A DFT-s-OFDM job has one layer, so the ramp multipliers
-  // of layer 1 form its LS values; 2y with the ramp shift of 15 rounds like y with 14.
-  if (NumLayers < 2) begin : g_seq_own
+  // sequence pilots, layer 0 only. A DFT-s-OFDM job has one layer, so the last rotator
+  // slot forms its LS values; 2y with the ramp shift of 15 rounds like y with 14.
+  logic [RotateSlots-1:0][NumAntennas-1:0][2*LsWidth-1:0] slot_out;
+
+  if (NumLayers < 3) begin : g_seq_own
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       ckd_cmul #(
           .AWidth  (16),
@@ -330,7 +361,7 @@ module ckd_ls
       );
     end
   end else begin : g_seq_shared
-    assign seq_ls = ramped[1];
+    assign seq_ls = slot_out[RotateSlots-1];
   end
 
   // stage 3: LS values and pilot position
@@ -397,17 +428,103 @@ module ckd_ls
         ramp[l] = {RampWidth'(0), RampUnity};
       end
     end
+  end
+
+  // Two layers share one rotator per antenna. A type 1 layer has a pilot on every other
+  // RE and a type 2 layer on two of six, so the second layer's values wait 1 or 2 slots
+  // when both layers have the same pilot REs, and then use REs where the first has none.
+  // Every rotated value is then held to stage 7, the first layer's for 2 slots and the
+  // second's for 2 minus its wait.
+  typedef struct packed {
+    logic present;
+    logic [NumAntennas-1:0][2*LsWidth-1:0] ls;
+    ramp_cplx_t ramp;
+  } rotate_in_t;
+
+  for (genvar slot = 0; slot < RotateSlots; slot++) begin : g_slot
+    localparam int unsigned First = 2 * slot;
+    localparam int unsigned Second = 2 * slot + 1;
+    localparam bit Paired = (Second < NumLayers);
+    localparam bit SeqSlot = (NumLayers > 2) && (slot == RotateSlots - 1);
+
+    rotate_in_t first_in;
+    rotate_in_t second_in;
+    logic take_second;
+    logic [NumAntennas-1:0][2*LsWidth-1:0] hold1_q;
+    logic [NumAntennas-1:0][2*LsWidth-1:0] hold2_q;
+
+    assign first_in.present = valid_q[3] && tag_q[3].present[First];
+    assign first_in.ls = ls3_q[First];
+    assign first_in.ramp = ramp[First];
+
+    if (Paired) begin : g_second
+      rotate_in_t second_now;
+      logic [2:1] wait_present_q;
+      logic [2:1][NumAntennas-1:0][2*LsWidth-1:0] wait_ls_q;
+      ramp_cplx_t [2:1] wait_ramp_q;
+
+      assign second_now.present = valid_q[3] && tag_q[3].present[Second];
+      assign second_now.ls = ls3_q[Second];
+      assign second_now.ramp = ramp[Second];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wait_present_q <= '0;
+        end else if (flush_i) begin
+          wait_present_q <= '0;
+        end else if (advance) begin
+          wait_present_q <= {wait_present_q[1], second_now.present};
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (advance && delay_q[slot] != '0) begin
+          wait_ls_q[1]   <= second_now.ls;
+          wait_ramp_q[1] <= second_now.ramp;
+        end
+        if (advance && delay_q[slot] == 2'd2) begin
+          wait_ls_q[2]   <= wait_ls_q[1];
+          wait_ramp_q[2] <= wait_ramp_q[1];
+        end
+      end
+
+      always_comb begin
+        case (delay_q[slot])
+          2'd1:
+          second_in = '{present: wait_present_q[1], ls: wait_ls_q[1], ramp: wait_ramp_q[1]};
+          2'd2:
+          second_in = '{present: wait_present_q[2], ls: wait_ls_q[2], ramp: wait_ramp_q[2]};
+          default: second_in = second_now;
+        endcase
+      end
+    end else begin : g_single
+      assign second_in = '0;
+    end
+
+    assign take_second = second_in.present && !first_in.present;
 
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       logic seq_lane;
+      logic lane_on;
       logic [2*LsWidth-1:0] operand_a;
       ramp_cplx_t operand_b;
 
-      assign seq_lane = (l == 1) && dfts_q;
-      assign operand_a = seq_lane ?
-          {LsWidth'(raw_q[0].y[a].q) << 1, LsWidth'(raw_q[0].y[a].i) << 1} : ls3_q[l][a];
-      assign operand_b = seq_lane ?
-          {RampWidth'(raw_q[0].seq_value.q), RampWidth'(raw_q[0].seq_value.i)} : ramp[l];
+      assign seq_lane = SeqSlot && dfts_q;
+      assign lane_on = seq_lane ? lane_en_q[0][a] :
+          (lane_en_q[First][a] || (Paired && lane_en_q[Second%NumLayers][a]));
+
+      always_comb begin
+        if (seq_lane) begin
+          operand_a = {LsWidth'(raw_q[0].y[a].q) << 1, LsWidth'(raw_q[0].y[a].i) << 1};
+          operand_b = {RampWidth'(raw_q[0].seq_value.q), RampWidth'(raw_q[0].seq_value.i)};
+        end else if (take_second) begin
+          operand_a = second_in.ls[a];
+          operand_b = second_in.ramp;
+        end else begin
+          operand_a = first_in.ls[a];
+          operand_b = first_in.ramp;
+        end
+      end
 
       ckd_cmul #(
           .AWidth  (LsWidth),
@@ -416,13 +533,39 @@ module ckd_ls
           .Shift   (RampShift)
       ) u_ramp (
           .clk_i (clk_i),
-          .en_i  (advance && (seq_lane ? lane_en_q[0][a] : lane_en_q[l][a])),
+          .en_i  (advance && lane_on),
           .conj_i(seq_lane),
           .a_i   (operand_a),
           .b_i   (operand_b),
-          .p_o   (ramped[l][a])
+          .p_o   (slot_out[slot][a])
       );
+
+      always_ff @(posedge clk_i) begin
+        if (advance && lane_on) begin
+          hold1_q[a] <= slot_out[slot][a];
+          hold2_q[a] <= hold1_q[a];
+        end
+      end
     end
+
+    // values at stage 7
+    assign rotated[First] = hold2_q;
+    if (Paired) begin : g_second_out
+      always_comb begin
+        case (delay_q[slot])
+          2'd1: rotated[Second%NumLayers] = hold1_q;
+          2'd2: rotated[Second%NumLayers] = slot_out[slot];
+          default: rotated[Second%NumLayers] = hold2_q;
+        endcase
+      end
+    end
+
+`ifndef SYNTHESIS
+    rotator_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance |-> !(first_in.present && second_in.present && !(SeqSlot && dfts_q)))
+    else $error("ckd_ls: rotator slot %0d asked for two layers at once", slot);
+`endif
   end
 
   always_ff @(posedge clk_i) begin
@@ -434,7 +577,7 @@ module ckd_ls
     end
   end
 
-  // stage 6: despreading
+  // stage 8: despreading
 
   for (genvar l = 0; l < MaxLayers; l++) begin : g_despread
     if (l < NumLayers) begin : g_used
@@ -449,14 +592,14 @@ module ckd_ls
           .en_i(advance),
           .lane_en_i(lane_en_q[l]),
           .double_i(double_q),
-          .read_i     (valid_q[4] && tag_q[4].present[l] && double_q && tag_q[4].second
-                       && pos_q[4].kprime),
-          .read_slot_i(pos_q[4].slot),
-          .valid_i(valid_q[5] && tag_q[5].present[l]),
-          .kprime_i(pos_q[5].kprime),
-          .second_i(tag_q[5].second),
-          .slot_i(pos_q[5].slot),
-          .v_i(ramped[l]),
+          .read_i     (valid_q[Stages-2] && tag_q[Stages-2].present[l] && double_q &&
+                       tag_q[Stages-2].second && pos_q[Stages-2].kprime),
+          .read_slot_i(pos_q[Stages-2].slot),
+          .valid_i(valid_q[Stages-1] && tag_q[Stages-1].present[l]),
+          .kprime_i(pos_q[Stages-1].kprime),
+          .second_i(tag_q[Stages-1].second),
+          .slot_i(pos_q[Stages-1].slot),
+          .v_i(rotated[l]),
           .est_o(layer_estimate)
       );
 

@@ -225,6 +225,7 @@ def generate(seed, jobs, stim_path, expect_path):
                 job['prb_count'], job['positions'], layer_enable, antenna_enable, len(entries),
                 len(ls_out), len(resid_out), job['flush_after'], job['stop'], job['full_rate']))
             stim.write('S %s\n' % ' '.join('%06x' % s for s in job['slope']))
+            stim.write('G %s\n' % ' '.join('%d' % g for g in job['lambda']))
             for e in entries:
                 stim.write('E %d %d %d %d %d %d %d %s %s %s\n' % (
                     e['pass'], e['position'], e['second'], e['last'], e['last_of_pass'], e['sc'],

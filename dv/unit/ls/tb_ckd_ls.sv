@@ -9,6 +9,7 @@ module tb_ckd_ls;
   class ls_job;
     int field[JobFields];
     phase24_t slope[MaxLayers];
+    int group[MaxLayers];
     grid_t grid[$];
     pilot_t pilot[$];
     int pass1_entries;
@@ -127,6 +128,11 @@ module tb_ckd_ls;
         if ($sscanf(line, "S %h %h %h %h", s[0], s[1], s[2], s[3]) != MaxLayers)
           $fatal(1, "unparsed slope line: %s", line);
         foreach (s[l]) entry_job.slope[l] = s[l];
+      end else if (kind == "G") begin
+        int g[MaxLayers];
+        if ($sscanf(line, "G %d %d %d %d", g[0], g[1], g[2], g[3]) != MaxLayers)
+          $fatal(1, "unparsed group line: %s", line);
+        foreach (g[l]) entry_job.group[l] = g[l];
       end else if (kind == "E") begin
         int pass_value, position, second, last, last_of_pass, sc, symbol;
         logic [31:0] y[MaxAntennas];
@@ -276,6 +282,10 @@ module tb_ckd_ls;
     job.prb_count <= prb_t'(item.field[6]);
     job.num_positions <= 3'(item.field[7]);
     job.layer_enable <= 4'(item.field[8]);
+    for (int l = 0; l < MaxLayers; l++) begin
+      job.layer[l].cdm_group <= 2'(item.group[l]);
+      job.layer[l].delta <= 3'(item.field[1] != 0 ? 2 * item.group[l] : item.group[l]);
+    end
     job.antenna_enable <= 4'(item.field[9]);
     job.num_layers <= 3'($countones(item.field[8]));
     job.num_antennas <= 3'($countones(item.field[9]));
