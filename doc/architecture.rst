@@ -259,7 +259,25 @@ generator reads a word at the first of its eight values, and the RAM output
 holds the word while the next stage picks each value, so every word is read
 once per symbol and a bank is selected only on the cycles that access it.
 Layer 0 gets the value as ``seq_value`` and zero sign bits, and ckd_ls forms
-its LS estimate with a complex multiply instead of the QPSK sign flips.
+its LS estimate with a complex multiply instead of the QPSK sign flips. The
+multiply runs on the second ramp rotator of ckd_ls, which a one-layer job
+leaves free.
+
+Ramp rotation in ckd_ls
+-----------------------
+
+Layers 0 and 1 share one ramp rotator per antenna, and layers 2 and 3 another.
+A layer has a pilot on every other RE in type 1 and on two REs of six in
+type 2, and the grid stream keeps that pattern across chunks, symbols and
+positions. When the two layers of a rotator have different CDM groups their
+pilots never meet. When they share a group, the second layer's LS values wait
+one RE (type 1) or two (type 2) and are rotated on REs where the first layer
+has none. Every rotated value is then held until the RE reaches the despread
+stage, so the despreading sees the values of all layers of an RE together,
+two stages later than with a rotator per layer. A waiting value could meet
+the first layer's pilot only if the stream had a gap, so ckd_ls holds an RE
+back for one cycle when that would happen. At one RE per cycle the stream
+never waits.
 
 Rates and cycle budget
 ----------------------
