@@ -205,7 +205,7 @@ Results
      - Value
      - Measured by
    * - Use case 1 job, descriptor fetch to record (limit 90,000)
-     - 76,688 cycles
+     - 76,881 cycles
      - ``make tb-test``, ``case_full_band_uc1``
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
      - 8.2 %
