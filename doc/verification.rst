@@ -327,8 +327,10 @@ is a concurrent assertion in the RTL. The proofs are not yet part of CI.
        matrix tables
      - unbounded (the map is linear, so the 31 unit vectors cover every state)
    * - ``dma`` read
-     - one response per read burst and per ID, unexpected responses flagged
-       exactly, at most MaxReads outstanding, no 4 KB crossing
+     - one response per read burst and per ID (descriptor, grid and
+       sequence), unexpected responses flagged exactly, an error response on
+       grid or sequence data reported once, at most MaxReads outstanding, no
+       4 KB crossing
      - unbounded (abc pdr); IdWidth 2, MaxReads 4, two antennas
    * - ``dma`` write
      - one response per write burst, unexpected responses flagged exactly, at
@@ -349,7 +351,7 @@ Results
      - Value
      - Measured by
    * - Use case 1 job, descriptor fetch to record (limit 90,000)
-     - 76,688 cycles
+     - 76,881 cycles
      - ``make tb-test``, ``case_full_band_uc1``
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
      - 8.2 %

@@ -78,9 +78,10 @@ Python 3.11 with NumPy.
   codes, slot sequencing, abort, bus and fatal errors, disable with rewind.
 - Per-unit clock gates that follow the job's phases, and enabled-cycle
   counters.
-- The transform decoder (IDFT up to 3,240 points) and pi/2-BPSK demapping are
-  built and pass their unit benches, but DFT-s-OFDM jobs do not run yet
-  because the sequence pilots are not built.
+- Single-layer DFT-s-OFDM jobs with pi/2-BPSK to 256QAM: pilots from the
+  low-PAPR sequences that firmware writes to memory (read on their own AXI ID
+  into a two-bank sequence RAM) and the transform decoder (IDFT up to 3,240
+  points).
 
 doc/known_issues.rst lists what does not work yet.
 
@@ -88,7 +89,7 @@ doc/known_issues.rst lists what does not work yet.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 76,688 cycles | `make tb-test`, `case_full_band_uc1` |
+| Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 76,881 cycles | `make tb-test`, `case_full_band_uc1` |
 | Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.2 % | `make tb-test`, `light_load` |
 | Use case 5, the job after an abort with bursts in flight against the same job run alone | identical LLR image and record, no write outside the LLR regions, at 5 abort points for each of 4 seeds | `make tb-test`, `abort_in_flight` |
 | CP-OFDM LLRs and records against the fixed-point model | within 1 LSB on every case | `make tb-test` |
