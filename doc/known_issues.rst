@@ -50,8 +50,6 @@ Failing tests
 Weaknesses
 ----------
 
-* The LLR scale ``gq`` keeps no fraction bits, so at low SINR the scale of the
-  higher orders is coarse (for 256QAM at 0 dB it is 2 instead of 1.5).
 * ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
   about 6e-5 low for a power-of-two PRB count, which moves the segment SINR
   by up to about 10 % above 30 dB.

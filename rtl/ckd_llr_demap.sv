@@ -1,7 +1,7 @@
 module ckd_llr_demap
   import ckd_pkg::*;
 #(
-    parameter int unsigned Stages = 9
+    parameter int unsigned Stages = 8
 ) (
     input  logic                      clk_i,
     input  logic    [Stages-1:0]      step_i,
@@ -22,19 +22,26 @@ module ckd_llr_demap
   localparam int unsigned SinrWidth = 24;
   localparam int unsigned HalfWidth = 12;
   localparam int unsigned GainPartialWidth = HalfWidth + KnWidth;
-  localparam int unsigned GainSumWidth = SinrWidth + KnWidth;
-  localparam int unsigned GainWidth = 24;
+  localparam int unsigned GainWidth = 39;
+  localparam int unsigned CountWidth = $clog2(GainWidth + 1);
+  localparam int unsigned MantWidth = 12;
+  localparam int unsigned ExpWidth = 6;
   localparam int unsigned PositionWidth = 5;
   localparam int unsigned LevelWidth = 6;
-  localparam int unsigned ErrorWidth = 18;
-  localparam int unsigned MetricWidth = 24;
-  localparam int unsigned PartialWidth = HalfWidth + MetricWidth;
-  localparam int unsigned ProductWidth = GainWidth + MetricWidth;
+  localparam int unsigned ScaledWidth = MantWidth + 1 + UWidth;
+  localparam int unsigned PairProductWidth = MantWidth + 1 + LevelWidth;
+  localparam int unsigned ErrorWidth = 30;
+  localparam int unsigned ProductWidth = 36;
+  localparam int unsigned ShiftWidth = 6;
+  localparam int unsigned QuotientWidth = 10;
   localparam int LevelUnit = 1024;
+  localparam int ShiftBase = 31;
   localparam logic signed [UProductWidth-1:0] UMax = UProductWidth'(32767);
   localparam logic signed [UProductWidth-1:0] UMin = -UProductWidth'(32768);
-  localparam logic signed [ProductWidth-1:0] LlrMax = ProductWidth'(127);
-  localparam logic signed [ProductWidth-1:0] LlrMin = -ProductWidth'(127);
+  localparam logic signed [QuotientWidth-1:0] QuotientMax = QuotientWidth'(255);
+  localparam logic signed [QuotientWidth-1:0] QuotientMin = -QuotientWidth'(256);
+  localparam logic signed [QuotientWidth-1:0] LlrMax = QuotientWidth'(127);
+  localparam logic signed [QuotientWidth-1:0] LlrMin = -QuotientWidth'(127);
 
   typedef logic signed [LevelWidth-1:0] level_t;
 
@@ -70,6 +77,14 @@ module ckd_llr_demap
     endcase
   end
 
+  logic [MaxBits-1:0] bit_on;
+
+  always_comb begin
+    for (int unsigned j = 0; j < MaxBits; j++) begin
+      bit_on[j] = (3'(j) < bits);
+    end
+  end
+
   // stage 1: products; odd pi/2-BPSK samples turn by -90 degrees first
   logic signed [Dims-1:0][XWidth-1:0] x_turned;
   logic signed [Dims-1:0][UProductWidth-1:0] u_product_q;
@@ -97,9 +112,9 @@ module ckd_llr_demap
     end
   end
 
-  // stage 2: level units and gain sum
+  // stage 2: level units and gain
   logic signed [Dims-1:0][UWidth-1:0] u2_q;
-  logic [GainSumWidth-1:0] gain_sum_q;
+  logic [GainWidth-1:0] gain_q;
 
   function automatic logic signed [UWidth-1:0] round_u(
       input logic signed [UProductWidth-1:0] value);
@@ -115,14 +130,25 @@ module ckd_llr_demap
       for (int unsigned dim = 0; dim < Dims; dim++) begin
         u2_q[dim] <= round_u(u_product_q[dim]);
       end
-      gain_sum_q <= (GainSumWidth'(gain_high_q) << HalfWidth) + GainSumWidth'(gain_low_q);
+      gain_q <= (GainWidth'(gain_high_q) << HalfWidth) + GainWidth'(gain_low_q);
     end
   end
 
-  // stage 3: gain and hard decision
+  // stage 3: hard decision, gain normalized to its leading one
+  logic [CountWidth-1:0] leading;
+  logic gain_zero;
   logic signed [Dims-1:0][UWidth-1:0] u3_q;
   logic [Dims-1:0][PositionWidth-1:0] position_q;
-  logic [GainWidth-1:0] gain3_q;
+  logic [GainWidth-1:0] normal_q;
+  logic signed [ExpWidth-1:0] exp3_q;
+
+  ckd_lzc #(
+      .Width(GainWidth)
+  ) u_lzc (
+      .value_i(gain_q),
+      .count_o(leading),
+      .zero_o (gain_zero)
+  );
 
   function automatic logic [PositionWidth-1:0] decide(input logic signed [UWidth-1:0] u,
                                                       input logic [2:0] q);
@@ -135,34 +161,28 @@ module ckd_llr_demap
     return shifted[PositionWidth-1:0];
   endfunction
 
-  function automatic logic [GainWidth-1:0] round_gain(input logic [GainSumWidth-1:0] value);
-    logic [GainSumWidth-1:0] rounded;
-    rounded = (value + GainSumWidth'(1 << 15)) >> 16;
-    return (rounded >= GainSumWidth'(1 << GainWidth)) ? '1 : rounded[GainWidth-1:0];
-  endfunction
-
   always_ff @(posedge clk_i) begin
     if (step_i[2]) begin
-      gain3_q <= round_gain(gain_sum_q);
       for (int unsigned dim = 0; dim < Dims; dim++) begin
         u3_q[dim] <= u2_q[dim];
         position_q[dim] <= decide(u2_q[dim], bits);
       end
+      normal_q <= gain_q << leading;
+      exp3_q   <= gain_zero ? '0 : ExpWidth'(GainWidth - MantWidth) - ExpWidth'(leading);
     end
   end
 
-  // stage 4: nearest level of each bit value
-  logic [MaxBits-1:0] bit_on;
+  // stage 4: mantissa and the nearest level of each bit value
+  logic [MantWidth:0] mant_sum;
+  logic [MantWidth-1:0] mant_q;
+  logic signed [ExpWidth-1:0] exp4_q;
   logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] distance_q;
   logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] pair_q;
   logic signed [Dims-1:0][UWidth-1:0] u4_q;
-  logic [GainWidth-1:0] gain4_q;
 
-  always_comb begin
-    for (int unsigned j = 0; j < MaxBits; j++) begin
-      bit_on[j] = (3'(j) < bits);
-    end
-  end
+  // a mantissa that rounds up to 2^12 is clamped, the exponent stays
+  assign mant_sum = (MantWidth + 1)'(normal_q[GainWidth-1-:MantWidth]) +
+      (MantWidth + 1)'(normal_q[GainWidth-1-MantWidth]);
 
   function automatic level_t level_of(input logic [PositionWidth-1:0] position,
                                       input logic [2:0] q);
@@ -211,7 +231,8 @@ module ckd_llr_demap
 
   always_ff @(posedge clk_i) begin
     if (step_i[3]) begin
-      gain4_q <= gain3_q;
+      mant_q <= mant_sum[MantWidth] ? '1 : mant_sum[MantWidth-1:0];
+      exp4_q <= exp3_q;
       for (int unsigned dim = 0; dim < Dims; dim++) begin
         u4_q[dim] <= u3_q[dim];
         for (int unsigned j = 0; j < MaxBits; j++) begin
@@ -224,24 +245,26 @@ module ckd_llr_demap
     end
   end
 
-  // stage 5: offset from the midpoint
-  logic signed [Dims-1:0][MaxBits-1:0][ErrorWidth-1:0] error_q;
+  // stage 5: the gain mantissa times U once per dimension, and times the
+  // level pair of every bit; mg * mt = d * (2 * mg * U - 1024 * mg * pair)
+  logic signed [Dims-1:0][ScaledWidth-1:0] scaled_q;
+  logic signed [Dims-1:0][MaxBits-1:0][PairProductWidth-1:0] pair_product_q;
   logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] distance5_q;
-  logic signed [ErrorWidth-1:0] bpsk_sum_q;
-  logic [GainWidth-1:0] gain5_q;
+  logic signed [ExpWidth-1:0] exp5_q;
+  logic signed [MantWidth:0] mant_signed;
+
+  assign mant_signed = $signed({1'b0, mant_q});
 
   always_ff @(posedge clk_i) begin
     if (step_i[4]) begin
-      gain5_q <= gain4_q;
-      bpsk_sum_q <= ErrorWidth'($signed(u4_q[0])) + ErrorWidth'($signed(u4_q[1]));
+      exp5_q <= exp4_q;
       for (int unsigned dim = 0; dim < Dims; dim++) begin
+        scaled_q[dim] <= ScaledWidth'(mant_signed) * ScaledWidth'($signed(u4_q[dim]));
         for (int unsigned j = 0; j < MaxBits; j++) begin
           if (bit_on[j]) begin
-            error_q[dim][j] <= (ErrorWidth'($signed(
-                u4_q[dim]
-            )) <<< 1) - (ErrorWidth'($signed(
+            pair_product_q[dim][j] <= PairProductWidth'(mant_signed) * PairProductWidth'($signed(
                 pair_q[dim][j]
-            )) <<< 10);
+            ));
             distance5_q[dim][j] <= distance_q[dim][j];
           end
         end
@@ -249,72 +272,67 @@ module ckd_llr_demap
     end
   end
 
-  // stage 6: metric
-  logic signed [Dims-1:0][MaxBits-1:0][MetricWidth-1:0] metric_q;
-  logic [GainWidth-1:0] gain6_q;
+  // stage 6: scaled offset from the midpoint; pi/2-BPSK sums both dimensions
+  logic signed [Dims-1:0][MaxBits-1:0][ErrorWidth-1:0] error_q;
+  logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] distance6_q;
+  logic signed [ExpWidth-1:0] exp6_q;
 
   always_ff @(posedge clk_i) begin
     if (step_i[5]) begin
-      gain6_q <= gain5_q;
+      exp6_q <= exp5_q;
       for (int unsigned dim = 0; dim < Dims; dim++) begin
         for (int unsigned j = 0; j < MaxBits; j++) begin
           if (bit_on[j]) begin
-            metric_q[dim][j] <= MetricWidth'($signed(distance5_q[dim][j])) *
-                MetricWidth'($signed(error_q[dim][j]));
+            error_q[dim][j] <= (ErrorWidth'($signed(
+                scaled_q[dim]
+            )) <<< 1) - (ErrorWidth'($signed(
+                pair_product_q[dim][j]
+            )) <<< 10);
+            distance6_q[dim][j] <= distance5_q[dim][j];
           end
         end
       end
       if (bpsk) begin
-        metric_q[0][0] <= MetricWidth'(bpsk_sum_q) <<< 2;
+        error_q[0][0] <= (ErrorWidth'($signed(
+            scaled_q[0]
+        )) + ErrorWidth'($signed(
+            scaled_q[1]
+        ))) <<< 1;
+        distance6_q[0][0] <= LevelWidth'(2);
       end
     end
   end
 
-  // stage 7: gain times metric as two partial products
-  logic signed [Dims-1:0][MaxBits-1:0][PartialWidth-1:0] low_q;
-  logic signed [Dims-1:0][MaxBits-1:0][PartialWidth-1:0] high_q;
+  // stage 7: times the level distance
+  logic signed [Dims-1:0][MaxBits-1:0][ProductWidth-1:0] product_q;
+  logic [ShiftWidth-1:0] shift_q;
 
   always_ff @(posedge clk_i) begin
     if (step_i[6]) begin
+      shift_q <= ShiftWidth'(ShiftBase - 32'(exp6_q));
       for (int unsigned dim = 0; dim < Dims; dim++) begin
         for (int unsigned j = 0; j < MaxBits; j++) begin
           if (bit_on[j] && !(bpsk && (dim != 0))) begin
-            low_q[dim][j] <= PartialWidth'($signed(
-                {1'b0, gain6_q[HalfWidth-1:0]}
-            )) * PartialWidth'($signed(
-                metric_q[dim][j]
-            ));
-            high_q[dim][j] <= PartialWidth'($signed(
-                {1'b0, gain6_q[GainWidth-1:HalfWidth]}
-            )) * PartialWidth'($signed(
-                metric_q[dim][j]
-            ));
+            product_q[dim][j] <= ProductWidth'($signed(distance6_q[dim][j])) *
+                ProductWidth'($signed(error_q[dim][j]));
           end
         end
       end
     end
   end
 
-  // stage 8: sum
-  logic signed [Dims-1:0][MaxBits-1:0][ProductWidth-1:0] product_q;
-
-  always_ff @(posedge clk_i) begin
-    if (step_i[7]) begin
-      for (int unsigned dim = 0; dim < Dims; dim++) begin
-        for (int unsigned j = 0; j < MaxBits; j++) begin
-          if (bit_on[j] && !(bpsk && (dim != 0))) begin
-            product_q[dim][j] <= (ProductWidth'($signed(high_q[dim][j])) <<< HalfWidth) +
-                ProductWidth'($signed(low_q[dim][j]));
-          end
-        end
-      end
-    end
-  end
-
-  // stage 9: round and clamp to the byte
-  function automatic logic [7:0] clamp_llr(input logic signed [ProductWidth-1:0] value);
-    logic signed [ProductWidth-1:0] rounded;
-    rounded = (value + ProductWidth'(1 << 15)) >>> 16;
+  // stage 8: round at 32 - eg and clamp to the byte; the floor shift by
+  // 31 - eg is rounded by adding one and halving
+  function automatic logic [7:0] clamp_llr(input logic signed [ProductWidth-1:0] value,
+                                           input logic [ShiftWidth-1:0] shift);
+    logic signed [ ProductWidth-1:0] floored;
+    logic signed [QuotientWidth-1:0] quotient;
+    logic signed [QuotientWidth-1:0] rounded;
+    floored = value >>> shift;
+    if (floored > ProductWidth'(QuotientMax)) quotient = QuotientMax;
+    else if (floored < ProductWidth'(QuotientMin)) quotient = QuotientMin;
+    else quotient = floored[QuotientWidth-1:0];
+    rounded = (quotient + QuotientWidth'(1)) >>> 1;
     if (rounded > LlrMax) return LlrMax[7:0];
     if (rounded < LlrMin) return LlrMin[7:0];
     return rounded[7:0];
@@ -323,12 +341,12 @@ module ckd_llr_demap
   logic [MaxQm-1:0][7:0] llr_q;
 
   always_ff @(posedge clk_i) begin
-    if (step_i[8]) begin
+    if (step_i[7]) begin
       llr_q <= '0;
       for (int unsigned j = 0; j < MaxBits; j++) begin
         for (int unsigned dim = 0; dim < Dims; dim++) begin
           if (bit_on[j] && !(bpsk && (dim != 0))) begin
-            llr_q[2*j+dim] <= clamp_llr(product_q[dim][j]);
+            llr_q[2*j+dim] <= clamp_llr($signed(product_q[dim][j]), shift_q);
           end
         end
       end
@@ -338,13 +356,17 @@ module ckd_llr_demap
   assign llr_o = llr_q;
 
 `ifndef SYNTHESIS
-  metric_fits :
+  mantissa_range :
+  assert property (@(posedge clk_i) step_i[4] |-> (mant_q == '0) || mant_q[MantWidth-1])
+  else $error("ckd_llr_demap: gain mantissa below 2048");
+
+  exponent_range :
   assert property (@(posedge clk_i) step_i[6] |-> ($signed(
-      metric_q[0][0]
-  ) < (MetricWidth'(1) <<< 22)) && ($signed(
-      metric_q[0][0]
-  ) > -(MetricWidth'(1) <<< 22)))
-  else $error("ckd_llr_demap: metric beyond its exact width");
+      exp6_q
+  ) >= -11) && ($signed(
+      exp6_q
+  ) <= 27))
+  else $error("ckd_llr_demap: gain exponent out of range");
 `endif
 
 endmodule

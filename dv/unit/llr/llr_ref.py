@@ -53,25 +53,39 @@ def bit_metrics(u, q):
     return out
 
 
-def llr_value(gq, mt):
-    return min(max(rnd(gq * mt, 16), -127), 127)
+def shr(x, s):
+    return rnd(x, s) if s >= 0 else x << -s
+
+
+def gain(sinr, qm):
+    """(mg, eg) of the Scaling paragraph."""
+    g = sinr * KN[NM[qm]]
+    if g == 0:
+        return 0, 0
+    eg = g.bit_length() - 12
+    return usat(shr(g, eg), 12), eg
+
+
+def llr_value(gain_pair, mt):
+    mg, eg = gain_pair
+    return min(max(rnd(mg * mt, 32 - eg), -127), 127)
 
 
 def demap(x_i, x_q, sinr, qm, odd):
     nm = NM[qm]
-    gq = usat(rnd(sinr * KN[nm], 16), 24)
+    scale = gain(sinr, qm)
     if qm == 1:
         if odd:
             x_i, x_q = x_q, -x_i
         u_i = sat(rnd(x_i * KQ[nm], 15), 16)
         u_q = sat(rnd(x_q * KQ[nm], 15), 16)
-        return [llr_value(gq, 4 * (u_i + u_q))]
+        return [llr_value(scale, 4 * (u_i + u_q))]
     q = qm // 2
     mi = bit_metrics(sat(rnd(x_i * KQ[nm], 15), 16), q)
     mq = bit_metrics(sat(rnd(x_q * KQ[nm], 15), 16), q)
     out = []
     for j in range(q):
-        out += [llr_value(gq, mi[j]), llr_value(gq, mq[j])]
+        out += [llr_value(scale, mi[j]), llr_value(scale, mq[j])]
     return out
 
 
@@ -134,6 +148,59 @@ def make_job(rng, index):
                 segments=segments, antennas=bin(antenna_enable).count("1"))
 
 
+def rounds_up(sinr, qm):
+    g = sinr * KN[NM[qm]]
+    return g > 0 and shr(g, g.bit_length() - 12) == 4096
+
+
+def round_up_values(qm):
+    """sinr values whose g lies just below a power of two, in [4095.5, 4096) * 2^eg."""
+    kn = KN[NM[qm]]
+    out = []
+    for n in range(14, 40):
+        low = -(-((1 << n) - (1 << (n - 13))) // kn)
+        high = min(((1 << n) - 1) // kn, (1 << 24) - 1)
+        out += [v for v in range(low, high + 1) if rounds_up(v, qm)]
+    return out
+
+
+ROUND_UP = {qm: round_up_values(qm) for qm in NM}
+
+
+def pick_sinr(rng, qm):
+    """Mostly moderate SINR, with the ends of the gain exponent and the mantissa clamp."""
+    draw = rng.random()
+    if draw < 0.04:
+        return 0
+    if draw < 0.10:
+        return rng.randint(1, 5)
+    if draw < 0.14:
+        return (1 << 24) - 1
+    if draw < 0.20:
+        return rng.choice(ROUND_UP[qm])
+    if draw < 0.35:
+        return rng.randrange(1 << 24)
+    return rng.randrange(1 << 14)
+
+
+def gain_cover(job, transfers):
+    """Counts of the gain corners among the enabled layers' data REs."""
+    cover = dict(zero=0, below=0, top=0, clamp=0)
+    for t in transfers:
+        if not t["data"]:
+            continue
+        for l in range(LAYERS):
+            if not (job["layer_enable"] >> l) & 1:
+                continue
+            sinr, qm = t["sinr"][l], job["qm"][l]
+            mg, eg = gain(sinr, qm)
+            cover["zero"] += mg == 0
+            cover["below"] += sinr * KN[NM[qm]] in range(1, 1 << 11)
+            cover["top"] += eg == 27
+            cover["clamp"] += rounds_up(sinr, qm)
+    return cover
+
+
 def make_stream(rng, job):
     """Equalized transfers: symbols of random length, each ending with a flagged transfer."""
     transfers = []
@@ -149,8 +216,7 @@ def make_stream(rng, job):
                 data = 0
             bound = 32768 if loud or rng.random() < 0.1 else 8192
             x = [(rng.randrange(-bound, bound), rng.randrange(-bound, bound)) for _ in range(LAYERS)]
-            sinr = [rng.randrange(1 << 24) if rng.random() < 0.2 else rng.randrange(1 << 14)
-                    for _ in range(LAYERS)]
+            sinr = [pick_sinr(rng, job["qm"][l]) for l in range(LAYERS)]
             if not data:
                 x = [(0, 0)] * LAYERS
                 sinr = [0] * LAYERS
@@ -193,6 +259,7 @@ def generate(args):
     rng = random.Random(args.seed)
     stim = []
     expect = []
+    cover = dict(zero=0, below=0, top=0, clamp=0)
     for index in range(args.jobs):
         job = make_job(rng, index)
         transfers, slope, sums = make_stream(rng, job)
@@ -215,10 +282,18 @@ def generate(args):
         if not abort:
             expect += [fmt(line) for line in out]
             expect.append(fmt(["R"] + report(job, slope, sums)))
+            for key, count in gain_cover(job, transfers).items():
+                cover[key] += count
+    print("gain corners: " + ", ".join(f"{key} {count}" for key, count in cover.items()))
+    missing = [key for key, count in cover.items() if count == 0]
+    if missing:
+        print("FAIL: no checked RE reaches the gain corner " + ", ".join(missing))
+        return 1
     with open(args.stim, "w") as f:
         f.write("\n".join(stim) + "\nX\n")
     with open(args.expect, "w") as f:
         f.write("\n".join(expect) + "\n")
+    return 0
 
 
 def check(args):
@@ -254,8 +329,7 @@ def main():
     parser.add_argument("--got")
     args = parser.parse_args()
     if args.mode == "gen":
-        generate(args)
-        return 0
+        return generate(args)
     return check(args)
 
 
