@@ -30,7 +30,6 @@ module ckd_eq
 
   localparam int unsigned Banks = 2;
   localparam int unsigned Slots = 2;
-  localparam int unsigned PrbAddrWidth = $clog2(CarrierPrbs);
   localparam int unsigned OffsetWidth = 4;
   localparam int unsigned ExpWidth = 6;
   localparam int unsigned SinrWidth = 24;
@@ -38,6 +37,15 @@ module ckd_eq
   localparam int unsigned TermWidth = 33;
   localparam int unsigned DistanceWidth = 7;
   localparam int unsigned Depth = 13;
+  // weight ram rounded up to whole 64 x 256 macros, so that no leftover rows
+  // or columns of the wrapper fall back to flops
+  localparam int unsigned RamWords = 320;
+  localparam int unsigned RamWidth = 256;
+  localparam int unsigned RamAddrWidth = $clog2(RamWords);
+
+  if (RamWords < CarrierPrbs) begin : g_ram_words_check
+    $error("ckd_eq weight ram is shallower than the carrier");
+  end
 
   // weight ram word of one layer
   typedef struct packed {
@@ -81,8 +89,14 @@ module ckd_eq
     logic slot;
   } tag_t;
 
+  // the segment sums and slope are taken from the bank header at the output
   typedef struct packed {
-    eq_t  payload;
+    cplx16_t [MaxLayers-1:0] x;
+    logic [MaxLayers-1:0][SinrWidth-1:0] sinr;
+    symbol_t symbol;
+    logic data;
+    logic last_of_symbol;
+    logic last_of_job;
     logic release_bank;
     logic bank;
   } out_t;
@@ -279,6 +293,10 @@ module ckd_eq
   // weight ram, one per bank and layer
   word_t write_word[MaxLayers];
   word_t read_word[Banks][MaxLayers];
+  // the padding columns are written as zeros and never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RamWidth-1:0] read_row[Banks][MaxLayers];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic read_now;
 
   assign read_now = accept && tag_in.load;
@@ -308,16 +326,18 @@ module ckd_eq
       assign read = read_now && (input_bank == BankId) && job_i.layer_enable[layer];
 
       ckd_ram_sp #(
-          .Words(CarrierPrbs),
-          .Width($bits(word_t))
+          .Words(RamWords),
+          .Width(RamWidth)
       ) u_ram (
           .clk_i  (clk_i),
           .req_i  (write || read),
           .we_i   (write),
-          .addr_i (write ? PrbAddrWidth'(weights_i.prb) : PrbAddrWidth'(prb_now)),
-          .wdata_i(write_word[layer]),
-          .rdata_o(read_word[bank][layer])
+          .addr_i (write ? RamAddrWidth'(weights_i.prb) : RamAddrWidth'(prb_now)),
+          .wdata_i(RamWidth'(write_word[layer])),
+          .rdata_o(read_row[bank][layer])
       );
+
+      assign read_word[bank][layer] = read_row[bank][layer][$bits(word_t)-1:0];
     end
   end
 
@@ -483,18 +503,14 @@ module ckd_eq
     skid_in = '0;
     for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
       if (job_i.layer_enable[layer] && tag_q[Depth].data) begin
-        skid_in.payload.x[layer] = x[layer];
-        skid_in.payload.sinr[layer] = sinr[layer];
+        skid_in.x[layer] = x[layer];
+        skid_in.sinr[layer] = sinr[layer];
       end
     end
-    skid_in.payload.symbol = tag_q[Depth].symbol;
-    skid_in.payload.data = tag_q[Depth].data;
-    skid_in.payload.last_of_symbol = tag_q[Depth].last;
-    skid_in.payload.last_of_job = tag_q[Depth].last_of_job;
-    if (tag_q[Depth].last_of_job) begin
-      skid_in.payload.sums  = header_q[tag_q[Depth].bank].sums;
-      skid_in.payload.slope = header_q[tag_q[Depth].bank].slope;
-    end
+    skid_in.symbol = tag_q[Depth].symbol;
+    skid_in.data = tag_q[Depth].data;
+    skid_in.last_of_symbol = tag_q[Depth].last;
+    skid_in.last_of_job = tag_q[Depth].last_of_job;
     skid_in.release_bank = tag_q[Depth].release_bank;
     skid_in.bank = tag_q[Depth].bank;
   end
@@ -513,10 +529,27 @@ module ckd_eq
       .out_o      (skid_out)
   );
 
+  // the header of the last RE's bank stays until that RE releases the bank
+  eq_t out_payload;
+
+  always_comb begin
+    out_payload = '0;
+    out_payload.x = skid_out.x;
+    out_payload.sinr = skid_out.sinr;
+    out_payload.symbol = skid_out.symbol;
+    out_payload.data = skid_out.data;
+    out_payload.last_of_symbol = skid_out.last_of_symbol;
+    out_payload.last_of_job = skid_out.last_of_job;
+    if (skid_out.last_of_job) begin
+      out_payload.sums  = header_q[skid_out.bank].sums;
+      out_payload.slope = header_q[skid_out.bank].slope;
+    end
+  end
+
   assign llr_valid_o = skid_valid && !job_i.dfts;
-  assign llr_o = skid_out.payload;
+  assign llr_o = out_payload;
   assign tdec_valid_o = skid_valid && job_i.dfts;
-  assign tdec_o = skid_out.payload;
+  assign tdec_o = out_payload;
   assign release_fire = skid_valid && out_ready && skid_out.release_bank;
   assign release_bank_id = skid_out.bank;
 
@@ -566,6 +599,12 @@ module ckd_eq
     accept |-> (prb_now < job_i.prb_count))
   else $error("ckd_eq: PRB beyond the allocation");
 
+  header_held_at_output :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    skid_valid && skid_out.last_of_job |->
+      !(weights_fire && weights_i.header && (weights_i.bank == skid_out.bank)))
+  else $error("ckd_eq: bank header replaced while its last RE waits at the output");
+
   llr_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     llr_valid_o && !llr_ready_i |=> llr_valid_o && $stable(
@@ -591,8 +630,8 @@ module ckd_eq
 
     disabled_layer_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !job_i.layer_enable[layer] |-> (skid_in.payload.x[layer] == '0) &&
-        (skid_in.payload.sinr[layer] == '0))
+      !job_i.layer_enable[layer] |-> (skid_in.x[layer] == '0) &&
+        (skid_in.sinr[layer] == '0))
     else $error("ckd_eq: disabled layer reaches the output");
   end
 `endif
