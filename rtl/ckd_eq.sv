@@ -36,7 +36,8 @@ module ckd_eq
   localparam int unsigned InvWidth = 16;
   localparam int unsigned TermWidth = 33;
   localparam int unsigned DistanceWidth = 7;
-  localparam int unsigned Depth = 13;
+  localparam int unsigned Depth = 12;
+  localparam int unsigned SumWidth = 17;
   // weight ram rounded up to whole 64 x 256 macros, so that no leftover rows
   // or columns of the wrapper fall back to flops
   localparam int unsigned RamWords = 320;
@@ -344,10 +345,12 @@ module ckd_eq
   // grid and weight registers
   cplx16_t [MaxAntennas-1:0] y0_q;
   cplx16_t [MaxAntennas-1:0] y1_q;
+  logic [MaxAntennas-1:0][SumWidth-1:0] y_sum1_q;
+  logic [MaxAntennas-1:0][SumWidth-1:0] y_diff1_q;
   cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] w1_q;
-  // per-prb values sit in two slots that alternate by prb. The REs of one prb
-  // fill at most 12 of the 13 stages, so a slot is free again when the prb
-  // after next loads it.
+  // per-prb values sit in two slots that alternate by prb. The 12 REs of the
+  // prb in between span the stages below the last, so the prb two back has
+  // left the pipeline when a slot is loaded again.
   meta_t [Slots-1:0][MaxLayers-1:0] meta_q;
   logic [MaxLayers-1:0] load_step;
 
@@ -364,6 +367,16 @@ module ckd_eq
       for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
         if (job_i.antenna_enable[antenna]) begin
           y1_q[antenna] <= y0_q[antenna];
+          y_sum1_q[antenna] <= SumWidth'($signed(
+              y0_q[antenna].i
+          )) + SumWidth'($signed(
+              y0_q[antenna].q
+          ));
+          y_diff1_q[antenna] <= SumWidth'($signed(
+              y0_q[antenna].q
+          )) - SumWidth'($signed(
+              y0_q[antenna].i
+          ));
         end
       end
     end
@@ -390,40 +403,6 @@ module ckd_eq
     end
   end
 
-  // weight apply
-  logic [MaxLayers-1:0][MaxAntennas-1:0][2*TermWidth-1:0] term;
-  logic signed [MaxLayers-1:0][MaxAntennas-1:0][TermWidth-1:0] term_re;
-  logic signed [MaxLayers-1:0][MaxAntennas-1:0][TermWidth-1:0] term_im;
-
-  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_apply
-    for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna
-      logic lane_step;
-
-      assign lane_step = advance && (live[1] || live[2]) && job_i.layer_enable[layer] &&
-          job_i.antenna_enable[antenna];
-
-      ckd_cmul #(
-          .AWidth  (16),
-          .BWidth  (16),
-          .OutWidth(TermWidth),
-          .Shift   (0)
-      ) u_cmul (
-          .clk_i (clk_i),
-          .en_i  (lane_step),
-          .conj_i(1'b0),
-          .a_i   (w1_q[layer][antenna]),
-          .b_i   (y1_q[antenna]),
-          .p_o   (term[layer][antenna])
-      );
-
-      // disabled antennas contribute zero
-      assign term_re[layer][antenna] = job_i.antenna_enable[antenna] ?
-          term[layer][antenna][TermWidth-1:0] : '0;
-      assign term_im[layer][antenna] = job_i.antenna_enable[antenna] ?
-          term[layer][antenna][2*TermWidth-1:TermWidth] : '0;
-    end
-  end
-
   // per-layer datapath; DFT-s-OFDM takes the segment mean of the bias terms
   cplx16_t [MaxLayers-1:0] x;
   logic [MaxLayers-1:0][InvWidth-1:0] inv_beta;
@@ -432,22 +411,22 @@ module ckd_eq
 
   always_comb begin
     for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      inv_beta[layer] = meta_q[tag_q[7].slot][layer].inv_beta;
-      inv_beta_exp[layer] = meta_q[tag_q[9].slot][layer].inv_beta_exp;
+      inv_beta[layer] = meta_q[tag_q[6].slot][layer].inv_beta;
+      inv_beta_exp[layer] = meta_q[tag_q[8].slot][layer].inv_beta_exp;
       sinr[layer] = meta_q[tag_q[Depth].slot][layer].sinr;
     end
     if (job_i.dfts) begin
-      inv_beta[0] = header_q[tag_q[7].bank].mean_inv_beta;
-      inv_beta_exp[0] = header_q[tag_q[9].bank].mean_inv_beta_exp;
+      inv_beta[0] = header_q[tag_q[6].bank].mean_inv_beta;
+      inv_beta_exp[0] = header_q[tag_q[8].bank].mean_inv_beta_exp;
       sinr[0] = header_q[tag_q[Depth].bank].mean_sinr;
     end
   end
   logic signed [DistanceWidth-1:0] distance;
 
   assign distance = $signed(
-      {2'b00, tag_q[7].symbol, 1'b0}
+      {2'b00, tag_q[6].symbol, 1'b0}
   ) - $signed(
-      {2'b00, header_q[tag_q[7].bank].position_time2}
+      {2'b00, header_q[tag_q[6].bank].position_time2}
   );
 
   for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer_path
@@ -463,31 +442,34 @@ module ckd_eq
     end
 
     // every RE, dropped or not, advances the ramp accumulator
-    assign phase_step  = advance && valid_q[6] && job_i.layer_enable[layer];
-    assign table_step  = advance && (live[9] || live[10]) && job_i.layer_enable[layer];
-    assign rotate_step = advance && (live[11] || live[12]) && job_i.layer_enable[layer];
+    assign phase_step  = advance && valid_q[5] && job_i.layer_enable[layer];
+    assign table_step  = advance && (live[8] || live[9]) && job_i.layer_enable[layer];
+    assign rotate_step = advance && (live[10] || live[11]) && job_i.layer_enable[layer];
 
     ckd_eq_layer #(
         .TermWidth(TermWidth),
         .Depth    (Depth)
     ) u_layer (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .flush_i       (flush_i),
-        .step_i        (layer_step),
-        .phase_step_i  (phase_step),
-        .table_step_i  (table_step),
-        .rotate_step_i (rotate_step),
-        .first_i       (tag_q[6].first),
-        .term_re_i     (term_re[layer]),
-        .term_im_i     (term_im[layer]),
-        .w_exp_i       (meta_q[tag_q[5].slot][layer].w_exp),
-        .inv_beta_i    (inv_beta[layer]),
-        .inv_beta_exp_i(inv_beta_exp[layer]),
-        .cfo_i         (meta_q[tag_q[7].slot][layer].cfo),
-        .distance_i    (distance),
-        .slope_i       (header_q[tag_q[6].bank].slope.slope[layer]),
-        .x_o           (x[layer])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .flush_i         (flush_i),
+        .step_i          (layer_step),
+        .phase_step_i    (phase_step),
+        .table_step_i    (table_step),
+        .rotate_step_i   (rotate_step),
+        .first_i         (tag_q[5].first),
+        .antenna_enable_i(job_i.antenna_enable),
+        .w_i             (w1_q[layer]),
+        .y_i             (y1_q),
+        .y_sum_i         (y_sum1_q),
+        .y_diff_i        (y_diff1_q),
+        .w_exp_i         (meta_q[tag_q[4].slot][layer].w_exp),
+        .inv_beta_i      (inv_beta[layer]),
+        .inv_beta_exp_i  (inv_beta_exp[layer]),
+        .cfo_i           (meta_q[tag_q[6].slot][layer].cfo),
+        .distance_i      (distance),
+        .slope_i         (header_q[tag_q[5].bank].slope.slope[layer]),
+        .x_o             (x[layer])
     );
   end
 
@@ -620,14 +602,6 @@ module ckd_eq
   else $error("ckd_eq: transform decoder output changed while stalled");
 
   for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_lane_checks
-    for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna_checks
-      disabled_antenna_zero :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !job_i.antenna_enable[antenna] |->
-          (term_re[layer][antenna] == '0) && (term_im[layer][antenna] == '0))
-      else $error("ckd_eq: disabled antenna reaches the antenna sum");
-    end
-
     disabled_layer_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !job_i.layer_enable[layer] |-> (skid_in.x[layer] == '0) &&

@@ -2,7 +2,7 @@ module ckd_eq_layer
   import ckd_pkg::*;
 #(
     parameter int unsigned TermWidth = 33,
-    parameter int unsigned Depth = 13
+    parameter int unsigned Depth = 12
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,8 +15,11 @@ module ckd_eq_layer
     input logic table_step_i,
     input logic rotate_step_i,
     input logic first_i,
-    input logic signed [MaxAntennas-1:0][TermWidth-1:0] term_re_i,
-    input logic signed [MaxAntennas-1:0][TermWidth-1:0] term_im_i,
+    input logic [MaxAntennas-1:0] antenna_enable_i,
+    input cplx16_t [MaxAntennas-1:0] w_i,
+    input cplx16_t [MaxAntennas-1:0] y_i,
+    input logic [MaxAntennas-1:0][16:0] y_sum_i,
+    input logic [MaxAntennas-1:0][16:0] y_diff_i,
     input logic [5:0] w_exp_i,
     input logic [15:0] inv_beta_i,
     input logic [5:0] inv_beta_exp_i,
@@ -27,6 +30,8 @@ module ckd_eq_layer
 );
 
   localparam int unsigned ExpWidth = 6;
+  localparam int unsigned SampleWidth = 16;
+  localparam int unsigned SumWidth = SampleWidth + 1;
   localparam int unsigned InvWidth = 16;
   localparam int unsigned PairWidth = TermWidth + 1;
   localparam int unsigned AccWidth = TermWidth + 2;
@@ -55,28 +60,77 @@ module ckd_eq_layer
       (BiasedWidth + 1)'((64'sd1 <<< (OutWidth - 1)) - 1);
   localparam logic signed [BiasedWidth:0] OutMin = -(BiasedWidth + 1)'(64'sd1 <<< (OutWidth - 1));
 
-  // antenna sum
-  logic signed [PairWidth-1:0] pair_re_q[2];
-  logic signed [PairWidth-1:0] pair_im_q[2];
-  logic signed [ AccWidth-1:0] acc_re_q;
-  logic signed [ AccWidth-1:0] acc_im_q;
+  // weight apply with three products per antenna:
+  // re = yr*(wr + wi) - wi*(yr + yi), im = yr*(wr + wi) + wr*(yi - yr).
+  // The weight sum is formed ahead of its multiply in the same stage, because
+  // the weights change per PRB and a registered sum would need a second copy.
+  logic signed [MaxAntennas-1:0][TermWidth-1:0] shared_q;
+  logic signed [MaxAntennas-1:0][TermWidth-1:0] sum_product_q;
+  logic signed [MaxAntennas-1:0][TermWidth-1:0] diff_product_q;
 
-  always_ff @(posedge clk_i) begin
-    if (step_i[3]) begin
-      for (int unsigned pair = 0; pair < 2; pair++) begin
-        pair_re_q[pair] <= PairWidth'($signed(
-            term_re_i[2*pair]
-        )) + PairWidth'($signed(
-            term_re_i[2*pair+1]
+  for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna
+    logic signed [SumWidth-1:0] weight_sum;
+
+    assign weight_sum = SumWidth'($signed(w_i[antenna].i)) + SumWidth'($signed(w_i[antenna].q));
+
+    always_ff @(posedge clk_i) begin
+      if (step_i[1] && antenna_enable_i[antenna]) begin
+        shared_q[antenna] <= TermWidth'($signed(y_i[antenna].i)) * TermWidth'(weight_sum);
+        sum_product_q[antenna] <= TermWidth'($signed(
+            w_i[antenna].q
+        )) * TermWidth'($signed(
+            y_sum_i[antenna]
         ));
-        pair_im_q[pair] <= PairWidth'($signed(
-            term_im_i[2*pair]
-        )) + PairWidth'($signed(
-            term_im_i[2*pair+1]
+        diff_product_q[antenna] <= TermWidth'($signed(
+            w_i[antenna].i
+        )) * TermWidth'($signed(
+            y_diff_i[antenna]
         ));
       end
     end
-    if (step_i[4]) begin
+  end
+
+  // antenna sum; unused antennas contribute zero
+  logic signed [MaxAntennas-1:0][TermWidth-1:0] shared;
+  logic signed [MaxAntennas-1:0][TermWidth-1:0] sum_product;
+  logic signed [MaxAntennas-1:0][TermWidth-1:0] diff_product;
+  logic signed [PairWidth-1:0] pair_re_q[2];
+  logic signed [PairWidth-1:0] pair_im_q[2];
+  logic signed [AccWidth-1:0] acc_re_q;
+  logic signed [AccWidth-1:0] acc_im_q;
+
+  always_comb begin
+    for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+      shared[antenna] = antenna_enable_i[antenna] ? shared_q[antenna] : '0;
+      sum_product[antenna] = antenna_enable_i[antenna] ? sum_product_q[antenna] : '0;
+      diff_product[antenna] = antenna_enable_i[antenna] ? diff_product_q[antenna] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_i[2]) begin
+      for (int unsigned pair = 0; pair < 2; pair++) begin
+        pair_re_q[pair] <= PairWidth'($signed(
+            shared[2*pair]
+        )) - PairWidth'($signed(
+            sum_product[2*pair]
+        )) + PairWidth'($signed(
+            shared[2*pair+1]
+        )) - PairWidth'($signed(
+            sum_product[2*pair+1]
+        ));
+        pair_im_q[pair] <= PairWidth'($signed(
+            shared[2*pair]
+        )) + PairWidth'($signed(
+            diff_product[2*pair]
+        )) + PairWidth'($signed(
+            shared[2*pair+1]
+        )) + PairWidth'($signed(
+            diff_product[2*pair+1]
+        ));
+      end
+    end
+    if (step_i[3]) begin
       acc_re_q <= AccWidth'(pair_re_q[0]) + AccWidth'(pair_re_q[1]);
       acc_im_q <= AccWidth'(pair_im_q[0]) + AccWidth'(pair_im_q[1]);
     end
@@ -107,11 +161,11 @@ module ckd_eq_layer
   logic signed [UWidth-1:0] u_im_q;
 
   always_ff @(posedge clk_i) begin
-    if (step_i[5]) begin
+    if (step_i[4]) begin
       shifted_re_q <= scale_down(acc_re_q, w_exp_i);
       shifted_im_q <= scale_down(acc_im_q, w_exp_i);
     end
-    if (step_i[6]) begin
+    if (step_i[5]) begin
       u_re_q <= round_u(shifted_re_q);
       u_im_q <= round_u(shifted_im_q);
     end
@@ -129,13 +183,13 @@ module ckd_eq_layer
   assign inverse = $signed(PartialWidth'(inv_beta_i));
 
   always_ff @(posedge clk_i) begin
-    if (step_i[7]) begin
+    if (step_i[6]) begin
       low_re_q  <= PartialWidth'(u_re_q[HalfWidth-1:0]) * PartialWidth'(inv_beta_i);
       low_im_q  <= PartialWidth'(u_im_q[HalfWidth-1:0]) * PartialWidth'(inv_beta_i);
       high_re_q <= PartialWidth'($signed(u_re_q[UWidth-1:HalfWidth])) * inverse;
       high_im_q <= PartialWidth'($signed(u_im_q[UWidth-1:HalfWidth])) * inverse;
     end
-    if (step_i[8]) begin
+    if (step_i[7]) begin
       biased_re_q <= (ProductWidth'(high_re_q) <<< HalfWidth) + ProductWidth'($signed(
           {1'b0, low_re_q}
       ));
@@ -169,11 +223,11 @@ module ckd_eq_layer
   cplx16_t o_q;
 
   always_ff @(posedge clk_i) begin
-    if (step_i[9]) begin
+    if (step_i[8]) begin
       scaled_re_q <= scale_bias(biased_re_q, inv_beta_exp_i - 1'b1);
       scaled_im_q <= scale_bias(biased_im_q, inv_beta_exp_i - 1'b1);
     end
-    if (step_i[10]) begin
+    if (step_i[9]) begin
       o_q.i <= round_o(scaled_re_q);
       o_q.q <= round_o(scaled_im_q);
     end
@@ -200,11 +254,11 @@ module ckd_eq_layer
     if (phase_step_i) begin
       phi_q <= first_i ? '0 : phi_acc_q;
     end
-    if (step_i[7]) begin
+    if (step_i[6]) begin
       ramp_q  <= 16'((PhaseHalf - phi_q) >> 8);
       drift_q <= 16'(cfo_i * distance_i);
     end
-    if (step_i[8]) begin
+    if (step_i[7]) begin
       psi_q <= ramp_q - drift_q;
     end
   end
@@ -236,9 +290,17 @@ module ckd_eq_layer
   );
 
 `ifndef SYNTHESIS
+  for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna_checks
+    disabled_antenna_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !antenna_enable_i[antenna] |->
+        (shared[antenna] == '0) && (sum_product[antenna] == '0) && (diff_product[antenna] == '0))
+    else $error("ckd_eq_layer: disabled antenna reaches the antenna sum");
+  end
+
   inverse_exponent_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    step_i[9] |-> (inv_beta_exp_i != '0))
+    step_i[8] |-> (inv_beta_exp_i != '0))
   else $error("ckd_eq_layer: inverse bias exponent of zero");
 
 `endif
