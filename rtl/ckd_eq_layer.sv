@@ -32,6 +32,8 @@ module ckd_eq_layer
   localparam int unsigned ExpWidth = 6;
   localparam int unsigned SampleWidth = 16;
   localparam int unsigned SumWidth = SampleWidth + 1;
+  localparam int unsigned RotateWidth = 2 * SampleWidth;
+  localparam int unsigned RotateSumWidth = 2 * SumWidth;
   localparam int unsigned InvWidth = 16;
   localparam int unsigned PairWidth = TermWidth + 1;
   localparam int unsigned AccWidth = TermWidth + 2;
@@ -275,19 +277,48 @@ module ckd_eq_layer
       .sin_o  (sin_value)
   );
 
-  ckd_cmul #(
-      .AWidth  (16),
-      .BWidth  (16),
-      .OutWidth(OutWidth),
-      .Shift   (15)
-  ) u_cmul (
-      .clk_i (clk_i),
-      .en_i  (rotate_step_i),
-      .conj_i(1'b0),
-      .a_i   (o_q),
-      .b_i   ({sin_value, cos_value}),
-      .p_o   (x_o)
-  );
+  // three products, p3 = (oi + oq) * (cos + sin) with both sums ahead of the
+  // multiply; im = p3 - p1 - p2 is exact before the rounding, as in ckd_cmul
+  logic signed [SumWidth-1:0] data_sum;
+  logic signed [SumWidth-1:0] table_sum;
+  logic signed [RotateWidth-1:0] rotate_cos_q;
+  logic signed [RotateWidth-1:0] rotate_sin_q;
+  logic signed [RotateSumWidth-1:0] rotate_both_q;
+  logic signed [RotateSumWidth-1:0] rotated_re;
+  logic signed [RotateSumWidth-1:0] rotated_im;
+  cplx16_t x_q;
+
+  assign data_sum  = SumWidth'($signed(o_q.i)) + SumWidth'($signed(o_q.q));
+  assign table_sum = SumWidth'($signed(cos_value)) + SumWidth'($signed(sin_value));
+
+  always_ff @(posedge clk_i) begin
+    if (rotate_step_i) begin
+      rotate_cos_q  <= RotateWidth'($signed(o_q.i)) * RotateWidth'($signed(cos_value));
+      rotate_sin_q  <= RotateWidth'($signed(o_q.q)) * RotateWidth'($signed(sin_value));
+      rotate_both_q <= RotateSumWidth'(data_sum) * RotateSumWidth'(table_sum);
+    end
+  end
+
+  function automatic logic [OutWidth-1:0] round_rotated(
+      input logic signed [RotateSumWidth-1:0] value);
+    logic signed [RotateSumWidth-1:0] rounded;
+    rounded = (value + RotateSumWidth'(1 << 14)) >>> 15;
+    if (rounded > RotateSumWidth'(OutMax)) return OutMax[OutWidth-1:0];
+    if (rounded < RotateSumWidth'(OutMin)) return OutMin[OutWidth-1:0];
+    return rounded[OutWidth-1:0];
+  endfunction
+
+  assign rotated_re = RotateSumWidth'(rotate_cos_q) - RotateSumWidth'(rotate_sin_q);
+  assign rotated_im = rotate_both_q - RotateSumWidth'(rotate_cos_q) - RotateSumWidth'(rotate_sin_q);
+
+  always_ff @(posedge clk_i) begin
+    if (rotate_step_i) begin
+      x_q.i <= round_rotated(rotated_re);
+      x_q.q <= round_rotated(rotated_im);
+    end
+  end
+
+  assign x_o = x_q;
 
 `ifndef SYNTHESIS
   for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna_checks

@@ -5,7 +5,7 @@ PYTHON  ?= python3
 SEEDS   ?= 1 2 3
 JOBS    ?= 8
 
-SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_cmul.sv $(RTL)/ckd_sincos.sv $(RTL)/ckd_skid.sv \
+SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_sincos.sv $(RTL)/ckd_skid.sv \
            $(RTL)/ckd_ram_sp.sv $(addprefix $(ROOT)/dv/macros/,$(shell cat $(ROOT)/dv/macros/macros.f)) \
            $(RTL)/ckd_eq_layer.sv $(RTL)/ckd_eq.sv
 BENCH   := tb_ckd_eq.sv
