@@ -29,13 +29,14 @@ module ckd_llr_demap
   localparam int unsigned PositionWidth = 5;
   localparam int unsigned LevelWidth = 6;
   localparam int unsigned ScaledWidth = MantWidth + 1 + UWidth;
-  localparam int unsigned PairProductWidth = MantWidth + 1 + LevelWidth;
-  localparam int unsigned ErrorWidth = 30;
-  localparam int unsigned ProductWidth = 36;
+  localparam int unsigned HalfLevelWidth = LevelWidth - 1;
+  localparam int unsigned PairProductWidth = MantWidth + 1 + HalfLevelWidth;
+  localparam int unsigned ErrorWidth = 29;
+  localparam int unsigned ProductWidth = 34;
   localparam int unsigned ShiftWidth = 6;
   localparam int unsigned QuotientWidth = 10;
   localparam int LevelUnit = 1024;
-  localparam int ShiftBase = 31;
+  localparam int ShiftBase = 29;
   localparam logic signed [UProductWidth-1:0] UMax = UProductWidth'(32767);
   localparam logic signed [UProductWidth-1:0] UMin = -UProductWidth'(32768);
   localparam logic signed [QuotientWidth-1:0] QuotientMax = QuotientWidth'(255);
@@ -176,8 +177,9 @@ module ckd_llr_demap
   logic [MantWidth:0] mant_sum;
   logic [MantWidth-1:0] mant_q;
   logic signed [ExpWidth-1:0] exp4_q;
-  logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] distance_q;
-  logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] pair_q;
+  logic [Dims-1:0][MaxBits-1:0][2*LevelWidth-1:0] levels;
+  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] distance_q;
+  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] pair_q;
   logic signed [Dims-1:0][UWidth-1:0] u4_q;
 
   // a mantissa that rounds up to 2^12 is clamped, the exponent stays
@@ -229,6 +231,16 @@ module ckd_llr_demap
     return {zero_level - one_level, zero_level + one_level};
   endfunction
 
+  // both the distance and the sum of two odd levels are even, so their
+  // halves are kept
+  always_comb begin
+    for (int unsigned dim = 0; dim < Dims; dim++) begin
+      for (int unsigned j = 0; j < MaxBits; j++) begin
+        levels[dim][j] = bit_levels(position_q[dim], u3_q[dim], bits, 3'(j));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (step_i[3]) begin
       mant_q <= mant_sum[MantWidth] ? '1 : mant_sum[MantWidth-1:0];
@@ -237,8 +249,8 @@ module ckd_llr_demap
         u4_q[dim] <= u3_q[dim];
         for (int unsigned j = 0; j < MaxBits; j++) begin
           if (bit_on[j]) begin
-            {distance_q[dim][j], pair_q[dim][j]} <=
-                bit_levels(position_q[dim], u3_q[dim], bits, 3'(j));
+            distance_q[dim][j] <= levels[dim][j][2*LevelWidth-1:LevelWidth+1];
+            pair_q[dim][j] <= levels[dim][j][LevelWidth-1:1];
           end
         end
       end
@@ -246,10 +258,11 @@ module ckd_llr_demap
   end
 
   // stage 5: the gain mantissa times U once per dimension, and times the
-  // level pair of every bit; mg * mt = d * (2 * mg * U - 1024 * mg * pair)
+  // level pair of every bit. With d = s0 - s1 and p = s0 + s1,
+  // mg * mt = 4 * (d/2) * (mg * U - 1024 * mg * p/2).
   logic signed [Dims-1:0][ScaledWidth-1:0] scaled_q;
   logic signed [Dims-1:0][MaxBits-1:0][PairProductWidth-1:0] pair_product_q;
-  logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] distance5_q;
+  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] distance5_q;
   logic signed [ExpWidth-1:0] exp5_q;
   logic signed [MantWidth:0] mant_signed;
 
@@ -274,7 +287,7 @@ module ckd_llr_demap
 
   // stage 6: scaled offset from the midpoint; pi/2-BPSK sums both dimensions
   logic signed [Dims-1:0][MaxBits-1:0][ErrorWidth-1:0] error_q;
-  logic signed [Dims-1:0][MaxBits-1:0][LevelWidth-1:0] distance6_q;
+  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] distance6_q;
   logic signed [ExpWidth-1:0] exp6_q;
 
   always_ff @(posedge clk_i) begin
@@ -283,9 +296,9 @@ module ckd_llr_demap
       for (int unsigned dim = 0; dim < Dims; dim++) begin
         for (int unsigned j = 0; j < MaxBits; j++) begin
           if (bit_on[j]) begin
-            error_q[dim][j] <= (ErrorWidth'($signed(
+            error_q[dim][j] <= ErrorWidth'($signed(
                 scaled_q[dim]
-            )) <<< 1) - (ErrorWidth'($signed(
+            )) - (ErrorWidth'($signed(
                 pair_product_q[dim][j]
             )) <<< 10);
             distance6_q[dim][j] <= distance5_q[dim][j];
@@ -293,12 +306,8 @@ module ckd_llr_demap
         end
       end
       if (bpsk) begin
-        error_q[0][0] <= (ErrorWidth'($signed(
-            scaled_q[0]
-        )) + ErrorWidth'($signed(
-            scaled_q[1]
-        ))) <<< 1;
-        distance6_q[0][0] <= LevelWidth'(2);
+        error_q[0][0] <= ErrorWidth'($signed(scaled_q[0])) + ErrorWidth'($signed(scaled_q[1]));
+        distance6_q[0][0] <= HalfLevelWidth'(1);
       end
     end
   end
@@ -321,8 +330,9 @@ module ckd_llr_demap
     end
   end
 
-  // stage 8: round at 32 - eg and clamp to the byte; the floor shift by
-  // 31 - eg is rounded by adding one and halving
+  // stage 8: round at 32 - eg and clamp to the byte. The product is a quarter
+  // of mg * mt, so the floor shift by 29 - eg is rounded by adding one and
+  // halving.
   function automatic logic [7:0] clamp_llr(input logic signed [ProductWidth-1:0] value,
                                            input logic [ShiftWidth-1:0] shift);
     logic signed [ ProductWidth-1:0] floored;
