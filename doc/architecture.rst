@@ -129,7 +129,7 @@ Units
    * - ckd_eq
      - 4×4 complex weight apply, per-layer rotation restoring the timing ramp
        and removing CFO, bias removal
-     - weight RAM 2 banks × 273 PRBs
+     - weight RAM 2 banks × 4 layers × 320 words
    * - ckd_tdec
      - IDFT of 12·2^a·3^b·5^c points up to 3,240 for single-layer DFT-s-OFDM;
        gated for CP-OFDM
@@ -293,10 +293,17 @@ before that job has written it.
      - 273 groups × 16 sums × 36 bits
    * - weight RAM
      - ckd_eq
-     - 2 × 273 × about 700 bits
+     - 2 banks × 4 layers × 320 × 256 bits, 273 words of 196 bits used
    * - IDFT buffers
      - ckd_tdec
      - about 3 × 3,240 × 36 bits
+
+The weight RAM of each bank and layer is 320 words deep, which is five whole
+64 × 256 macros. A 273-word array would leave 17 rows that the wrapper builds
+from flops. A layer word holds the four weights, the weight exponent, 1/β with
+its exponent, the SINR and the CFO. The segment header is held in flops per
+bank and is read at the output for the job's last RE, so the sums do not
+travel down the pipeline.
 
 Ordering and flow control
 -------------------------
@@ -350,3 +357,15 @@ At the ASAP7 slow corner the clock period is 2.78 ns. A 16×16 multiply takes
 about 1.5 ns, so each pipeline stage holds at most one multiply and an add
 that follows a multiply goes into the next stage. A 32-bit add takes about
 1.1 ns. RAM outputs are registered before arithmetic.
+
+ckd_llr forms the gain products without a wide multiply per bit. With
+d = s0 - s1 and p = s0 + s1 of a bit, both even,
+``mg * mt = 4 * (d/2) * (mg * U - 1024 * mg * p/2)``. mg · U is formed once per
+dimension, and per bit only the 12 × 5 product mg · p/2 and the 5 × 29 product
+by d/2 remain. The rounding at 32 - eg is a floor shift by 29 - eg of that
+quarter product, followed by adding one and halving.
+
+Two adds are placed ahead of a multiply in the same stage. ckd_eq forms each
+complex product from three real products, and the 17-bit sums of the weight
+parts and of the cosine and sine are added in the multiply stage, because a
+registered weight sum would need a second copy of the PRB's weights.

@@ -53,6 +53,11 @@ Levels
 Assertions are on in every simulation, including the assertion in
 ``ckd_top`` that a valid stream never meets a gated consumer (DR-1).
 
+The ckd_llr bench compares every LLR byte exactly with its own reference,
+which follows the LLR section of the numerics chapter. Its generator fails
+unless the checked REs include a zero gain, a gain below 2^11, the largest
+SINR and a gain mantissa that rounds to 4096.
+
 Top-level testbench
 -------------------
 
