@@ -50,6 +50,9 @@ Failing tests
 Weaknesses
 ----------
 
+* The ckd_eq weight RAM uses about 65 % of its macro bits (273 of 320 rows,
+  196 of 256 columns), because a PRB's weights are read in one cycle and a
+  273-word array does not tile the 64-word macros.
 * ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
   about 6e-5 low for a power-of-two PRB count, which moves the segment SINR
   by up to about 10 % above 30 dB.
