@@ -153,18 +153,21 @@ def rounds_up(sinr, qm):
     return g > 0 and shr(g, g.bit_length() - 12) == 4096
 
 
-def round_up_values(qm):
-    """sinr values whose g lies just below a power of two, in [4095.5, 4096) * 2^eg."""
+def round_up_values(qm, bits):
+    """sinr values whose g lies just below 2^n, in [4095.5, 4096) * 2^eg, for n in bits."""
     kn = KN[NM[qm]]
     out = []
-    for n in range(14, 40):
+    for n in bits:
         low = -(-((1 << n) - (1 << (n - 13))) // kn)
         high = min(((1 << n) - 1) // kn, (1 << 24) - 1)
         out += [v for v in range(low, high + 1) if rounds_up(v, qm)]
     return out
 
 
-ROUND_UP = {qm: round_up_values(qm) for qm in NM}
+# Half of the clamped gains are the smallest ones, where fewer LLRs saturate,
+# because the clamp moves a rounding in only a few percent of the LLRs.
+ROUND_UP = {qm: round_up_values(qm, range(14, 40)) for qm in NM}
+ROUND_UP_LOW = {qm: values[:256] for qm, values in ROUND_UP.items()}
 
 
 def pick_sinr(rng, qm):
@@ -176,9 +179,11 @@ def pick_sinr(rng, qm):
         return rng.randint(1, 5)
     if draw < 0.14:
         return (1 << 24) - 1
-    if draw < 0.20:
+    if draw < 0.17:
         return rng.choice(ROUND_UP[qm])
     if draw < 0.35:
+        return rng.choice(ROUND_UP_LOW[qm])
+    if draw < 0.45:
         return rng.randrange(1 << 24)
     return rng.randrange(1 << 14)
 
@@ -214,7 +219,8 @@ def make_stream(rng, job):
             data = 1
             if last and rng.random() < 0.3:
                 data = 0
-            bound = 32768 if loud or rng.random() < 0.1 else 8192
+            draw = rng.random()
+            bound = 32768 if loud or draw < 0.1 else 1024 if draw < 0.35 else 8192
             x = [(rng.randrange(-bound, bound), rng.randrange(-bound, bound)) for _ in range(LAYERS)]
             sinr = [pick_sinr(rng, job["qm"][l]) for l in range(LAYERS)]
             if not data:
