@@ -365,7 +365,10 @@ dimension, and per bit only the 12 × 5 product mg · p/2 and the 5 × 29 produc
 by d/2 remain. The rounding at 32 - eg is a floor shift by 29 - eg of that
 quarter product, followed by adding one and halving.
 
-Two adds are placed ahead of a multiply in the same stage. ckd_eq forms each
-complex product from three real products, and the 17-bit sums of the weight
-parts and of the cosine and sine are added in the multiply stage, because a
-registered weight sum would need a second copy of the PRB's weights.
+In three places an add is placed ahead of a multiply in the same stage.
+ckd_eq forms each complex product from three real products, and the 17-bit
+sums of the weight parts and of the cosine and sine are added in the multiply
+stage, because a registered weight sum would need a second copy of the PRB's
+weights. In ckd_llr the offset from the midpoint is subtracted ahead of the
+multiply by d/2. That subtract is 19 bits wide, because the low 10 bits of
+1024 · mg · p/2 are zero, and it saves a register per bit.

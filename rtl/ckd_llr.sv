@@ -25,7 +25,7 @@ module ckd_llr
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned Stages = 8;
+  localparam int unsigned Stages = 6;
   localparam int unsigned Depth = Stages + 1;
 
   typedef struct packed {

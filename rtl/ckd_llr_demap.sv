@@ -1,7 +1,7 @@
 module ckd_llr_demap
   import ckd_pkg::*;
 #(
-    parameter int unsigned Stages = 8
+    parameter int unsigned Stages = 6
 ) (
     input  logic                      clk_i,
     input  logic    [Stages-1:0]      step_i,
@@ -135,13 +135,19 @@ module ckd_llr_demap
     end
   end
 
-  // stage 3: hard decision, gain normalized to its leading one
+  // stage 3: hard decision and the nearest level of each bit value; gain
+  // mantissa and exponent
   logic [CountWidth-1:0] leading;
   logic gain_zero;
-  logic signed [Dims-1:0][UWidth-1:0] u3_q;
-  logic [Dims-1:0][PositionWidth-1:0] position_q;
-  logic [GainWidth-1:0] normal_q;
+  logic [GainWidth-1:0] normal;
+  logic [MantWidth:0] mant_sum;
+  logic [Dims-1:0][PositionWidth-1:0] decision;
+  logic [Dims-1:0][MaxBits-1:0][2*LevelWidth-1:0] levels;
+  logic [MantWidth-1:0] mant_q;
   logic signed [ExpWidth-1:0] exp3_q;
+  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] distance_q;
+  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] pair_q;
+  logic signed [Dims-1:0][UWidth-1:0] u3_q;
 
   ckd_lzc #(
       .Width(GainWidth)
@@ -150,6 +156,11 @@ module ckd_llr_demap
       .count_o(leading),
       .zero_o (gain_zero)
   );
+
+  // a mantissa that rounds up to 2^12 is clamped, the exponent stays
+  assign normal = gain_q << leading;
+  assign mant_sum = (MantWidth + 1)'(normal[GainWidth-1-:MantWidth]) +
+      (MantWidth + 1)'(normal[GainWidth-1-MantWidth]);
 
   function automatic logic [PositionWidth-1:0] decide(input logic signed [UWidth-1:0] u,
                                                       input logic [2:0] q);
@@ -161,30 +172,6 @@ module ckd_llr_demap
     if (shifted > top) return top[PositionWidth-1:0];
     return shifted[PositionWidth-1:0];
   endfunction
-
-  always_ff @(posedge clk_i) begin
-    if (step_i[2]) begin
-      for (int unsigned dim = 0; dim < Dims; dim++) begin
-        u3_q[dim] <= u2_q[dim];
-        position_q[dim] <= decide(u2_q[dim], bits);
-      end
-      normal_q <= gain_q << leading;
-      exp3_q   <= gain_zero ? '0 : ExpWidth'(GainWidth - MantWidth) - ExpWidth'(leading);
-    end
-  end
-
-  // stage 4: mantissa and the nearest level of each bit value
-  logic [MantWidth:0] mant_sum;
-  logic [MantWidth-1:0] mant_q;
-  logic signed [ExpWidth-1:0] exp4_q;
-  logic [Dims-1:0][MaxBits-1:0][2*LevelWidth-1:0] levels;
-  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] distance_q;
-  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] pair_q;
-  logic signed [Dims-1:0][UWidth-1:0] u4_q;
-
-  // a mantissa that rounds up to 2^12 is clamped, the exponent stays
-  assign mant_sum = (MantWidth + 1)'(normal_q[GainWidth-1-:MantWidth]) +
-      (MantWidth + 1)'(normal_q[GainWidth-1-MantWidth]);
 
   function automatic level_t level_of(input logic [PositionWidth-1:0] position,
                                       input logic [2:0] q);
@@ -235,18 +222,19 @@ module ckd_llr_demap
   // halves are kept
   always_comb begin
     for (int unsigned dim = 0; dim < Dims; dim++) begin
+      decision[dim] = decide(u2_q[dim], bits);
       for (int unsigned j = 0; j < MaxBits; j++) begin
-        levels[dim][j] = bit_levels(position_q[dim], u3_q[dim], bits, 3'(j));
+        levels[dim][j] = bit_levels(decision[dim], u2_q[dim], bits, 3'(j));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_i[3]) begin
+    if (step_i[2]) begin
       mant_q <= mant_sum[MantWidth] ? '1 : mant_sum[MantWidth-1:0];
-      exp4_q <= exp3_q;
+      exp3_q <= gain_zero ? '0 : ExpWidth'(GainWidth - MantWidth) - ExpWidth'(leading);
       for (int unsigned dim = 0; dim < Dims; dim++) begin
-        u4_q[dim] <= u3_q[dim];
+        u3_q[dim] <= u2_q[dim];
         for (int unsigned j = 0; j < MaxBits; j++) begin
           if (bit_on[j]) begin
             distance_q[dim][j] <= levels[dim][j][2*LevelWidth-1:LevelWidth+1];
@@ -257,80 +245,71 @@ module ckd_llr_demap
     end
   end
 
-  // stage 5: the gain mantissa times U once per dimension, and times the
+  // stage 4: the gain mantissa times U once per dimension, and times the
   // level pair of every bit. With d = s0 - s1 and p = s0 + s1,
   // mg * mt = 4 * (d/2) * (mg * U - 1024 * mg * p/2).
   logic signed [Dims-1:0][ScaledWidth-1:0] scaled_q;
   logic signed [Dims-1:0][MaxBits-1:0][PairProductWidth-1:0] pair_product_q;
-  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] distance5_q;
-  logic signed [ExpWidth-1:0] exp5_q;
+  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] distance4_q;
+  logic signed [ExpWidth-1:0] exp4_q;
   logic signed [MantWidth:0] mant_signed;
 
   assign mant_signed = $signed({1'b0, mant_q});
 
   always_ff @(posedge clk_i) begin
-    if (step_i[4]) begin
-      exp5_q <= exp4_q;
+    if (step_i[3]) begin
+      exp4_q <= exp3_q;
       for (int unsigned dim = 0; dim < Dims; dim++) begin
-        scaled_q[dim] <= ScaledWidth'(mant_signed) * ScaledWidth'($signed(u4_q[dim]));
+        scaled_q[dim] <= ScaledWidth'(mant_signed) * ScaledWidth'($signed(u3_q[dim]));
         for (int unsigned j = 0; j < MaxBits; j++) begin
           if (bit_on[j]) begin
             pair_product_q[dim][j] <= PairProductWidth'(mant_signed) * PairProductWidth'($signed(
                 pair_q[dim][j]
             ));
-            distance5_q[dim][j] <= distance_q[dim][j];
+            distance4_q[dim][j] <= distance_q[dim][j];
           end
         end
       end
     end
   end
 
-  // stage 6: scaled offset from the midpoint; pi/2-BPSK sums both dimensions
-  logic signed [Dims-1:0][MaxBits-1:0][ErrorWidth-1:0] error_q;
-  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] distance6_q;
-  logic signed [ExpWidth-1:0] exp6_q;
-
-  always_ff @(posedge clk_i) begin
-    if (step_i[5]) begin
-      exp6_q <= exp5_q;
-      for (int unsigned dim = 0; dim < Dims; dim++) begin
-        for (int unsigned j = 0; j < MaxBits; j++) begin
-          if (bit_on[j]) begin
-            error_q[dim][j] <= ErrorWidth'($signed(
-                scaled_q[dim]
-            )) - (ErrorWidth'($signed(
-                pair_product_q[dim][j]
-            )) <<< 10);
-            distance6_q[dim][j] <= distance5_q[dim][j];
-          end
-        end
-      end
-      if (bpsk) begin
-        error_q[0][0] <= ErrorWidth'($signed(scaled_q[0])) + ErrorWidth'($signed(scaled_q[1]));
-        distance6_q[0][0] <= HalfLevelWidth'(1);
-      end
-    end
-  end
-
-  // stage 7: times the level distance
+  // stage 5: offset from the midpoint times the level distance;
+  // pi/2-BPSK sums both dimensions. The subtract ahead of the small multiply
+  // is 19 bits wide, because the low 10 bits of 1024 * mg * p/2 are zero.
+  logic signed [Dims-1:0][MaxBits-1:0][ErrorWidth-1:0] error;
+  logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] factor;
   logic signed [Dims-1:0][MaxBits-1:0][ProductWidth-1:0] product_q;
   logic [ShiftWidth-1:0] shift_q;
 
+  always_comb begin
+    for (int unsigned dim = 0; dim < Dims; dim++) begin
+      for (int unsigned j = 0; j < MaxBits; j++) begin
+        error[dim][j] = ErrorWidth'($signed(scaled_q[dim])) -
+            (ErrorWidth'($signed(pair_product_q[dim][j])) <<< 10);
+        factor[dim][j] = distance4_q[dim][j];
+      end
+    end
+    if (bpsk) begin
+      error[0][0]  = ErrorWidth'($signed(scaled_q[0])) + ErrorWidth'($signed(scaled_q[1]));
+      factor[0][0] = HalfLevelWidth'(1);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (step_i[6]) begin
-      shift_q <= ShiftWidth'(ShiftBase - 32'(exp6_q));
+    if (step_i[4]) begin
+      shift_q <= ShiftWidth'(ShiftBase - 32'(exp4_q));
       for (int unsigned dim = 0; dim < Dims; dim++) begin
         for (int unsigned j = 0; j < MaxBits; j++) begin
           if (bit_on[j] && !(bpsk && (dim != 0))) begin
-            product_q[dim][j] <= ProductWidth'($signed(distance6_q[dim][j])) *
-                ProductWidth'($signed(error_q[dim][j]));
+            product_q[dim][j] <= ProductWidth'($signed(factor[dim][j])) *
+                ProductWidth'($signed(error[dim][j]));
           end
         end
       end
     end
   end
 
-  // stage 8: round at 32 - eg and clamp to the byte. The product is a quarter
+  // stage 6: round at 32 - eg and clamp to the byte. The product is a quarter
   // of mg * mt, so the floor shift by 29 - eg is rounded by adding one and
   // halving.
   function automatic logic [7:0] clamp_llr(input logic signed [ProductWidth-1:0] value,
@@ -351,7 +330,7 @@ module ckd_llr_demap
   logic [MaxQm-1:0][7:0] llr_q;
 
   always_ff @(posedge clk_i) begin
-    if (step_i[7]) begin
+    if (step_i[5]) begin
       llr_q <= '0;
       for (int unsigned j = 0; j < MaxBits; j++) begin
         for (int unsigned dim = 0; dim < Dims; dim++) begin
@@ -367,14 +346,14 @@ module ckd_llr_demap
 
 `ifndef SYNTHESIS
   mantissa_range :
-  assert property (@(posedge clk_i) step_i[4] |-> (mant_q == '0) || mant_q[MantWidth-1])
+  assert property (@(posedge clk_i) step_i[3] |-> (mant_q == '0) || mant_q[MantWidth-1])
   else $error("ckd_llr_demap: gain mantissa below 2048");
 
   exponent_range :
-  assert property (@(posedge clk_i) step_i[6] |-> ($signed(
-      exp6_q
+  assert property (@(posedge clk_i) step_i[4] |-> ($signed(
+      exp4_q
   ) >= -11) && ($signed(
-      exp6_q
+      exp4_q
   ) <= 27))
   else $error("ckd_llr_demap: gain exponent out of range");
 `endif
