@@ -35,8 +35,9 @@ No test is listed in ``dv/tests/known_failing.txt``.
 Weaknesses
 ----------
 
-* The LLR scale ``gq`` keeps no fraction bits, so at low SINR the scale of the
-  higher orders is coarse (for 256QAM at 0 dB it is 2 instead of 1.5).
+* The ckd_eq weight RAM uses about 65 % of its macro bits (273 of 320 rows,
+  196 of 256 columns), because a PRB's weights are read in one cycle and a
+  273-word array does not tile the 64-word macros.
 * ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
   about 6e-5 low for a power-of-two PRB count, which moves the segment SINR
   by up to about 10 % above 30 dB.
