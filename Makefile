@@ -6,7 +6,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 
 UNIT_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)))
 
-.PHONY: all lint elab test unit-test formal clean
+.PHONY: all lint elab test unit-test formal formal-ci mutants mutants-ci clean
 
 all: lint elab test
 
@@ -51,12 +51,30 @@ unit-test: model-deps
 	@dv/run_suite.sh $(UNIT_DIRS)
 
 test: model-deps
-	@dv/run_suite.sh tb-test model-test $(UNIT_DIRS)
+	@dv/run_suite.sh tb-test model-test $(UNIT_DIRS) formal-ci mutants-ci
 
 FORMAL_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/formal/*/Makefile)))
 
+# every proof; doc/verification.rst gives each one's run time
 formal:
-	@for dir in $(FORMAL_DIRS); do $(MAKE) -C $$dir formal || exit 1; done
+	@status=0; for dir in $(FORMAL_DIRS); do $(MAKE) -C $$dir formal || status=1; done; exit $$status
+
+# the proofs that fit in CI; the top-level proofs run only under make formal
+FORMAL_CI_DIRS := dv/formal/dmrs_jump dv/formal/dma
+
+formal-ci:
+	@status=0; for dir in $(FORMAL_CI_DIRS); do $(MAKE) -C $$dir formal || status=1; done; exit $$status
+
+# mutants: every row of dv/mutants/mutants.tsv, or in CI the rows of the units listed here
+MUTANT_JOBS     ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
+MUTANT_CI_UNITS := cmd,decode,dma,dmrs,ls,fint,tint,cov,wgt,eq,tdec,llr
+
+mutants: model-deps
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD)/mutants
+
+mutants-ci: model-deps
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_CI_UNITS) \
+	  --out $(BUILD)/mutants_ci
 
 clean:
 	rm -rf $(BUILD)

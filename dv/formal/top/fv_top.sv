@@ -1,0 +1,162 @@
+// ckd_top in a reduced configuration on a harness memory and a register script
+module fv_top
+  import ckd_pkg::*;
+#(
+    parameter int unsigned MaxPrbs = 2,
+    parameter bit Completion = 1'b0,
+    parameter int unsigned MaxWait = 2,
+    parameter int unsigned Bound = 1000
+) (
+    input logic clk_i,
+
+    input logic [DescBits-1:0] desc_i,
+    input logic [BeatBits-1:0] data_i,
+    input logic [         3:0] stall_i,
+    input logic                free_valid_i,
+    input logic [         1:0] free_select_i,
+    input logic [        31:0] free_data_i
+);
+
+  localparam cfg_t Cfg = '{
+      NumAntennas: 1,
+      NumLayers: 1,
+      MaxPrbs: MaxPrbs,
+      AddrWidth: AxiAddrWidth,
+      IdWidth: AxiIdWidth,
+      QueueDepth: 2,
+      MaxReads: 2,
+      MaxWrites: 2
+  };
+
+  localparam addr_t RecordBase = 64'h4_0000;
+
+  // setup script: completion ring base, both rings of two entries, interrupts, enable, doorbell
+  localparam int unsigned Steps = 6;
+  localparam logic [Steps-1:0][11:0] ScriptAddr = {
+    12'h02C, 12'h004, 12'h010, 12'h048, 12'h028, 12'h040
+  };
+  localparam logic [Steps-1:0][31:0] ScriptData = {
+    32'd1, 32'd1, 32'h5, 32'd1, 32'd1, 32'(RecordBase)
+  };
+
+  // ABORT, CTRL, DRING_PROD, SLOT_READY
+  localparam logic [3:0][11:0] FreeAddr = {12'h018, 12'h02C, 12'h004, 12'h014};
+
+  // The clock-gate latches are transparent while the clock input is low. The single-clock
+  // model holds it low, so each gate takes the enable of its own cycle.
+  always_comb begin
+    assume (!clk_i);
+  end
+
+  // reset for the first cycles, from the harness's own initial value
+  logic [1:0] reset_count_q = '0;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    if (reset_count_q != 2'd3) begin
+      reset_count_q <= reset_count_q + 1'b1;
+    end
+  end
+
+  assign rst_n = reset_count_q == 2'd3;
+
+  // descriptors the harness allows
+  desc_t desc;
+
+  assign desc = desc_t'(desc_i);
+
+  always_comb begin
+    assume (!desc.dfts);
+    assume (desc.slot_seq == '0);
+    assume (desc.prb_count <= prb_t'(MaxPrbs));
+    if (Completion) begin
+      assume (desc.prb_count == prb_t'(1));
+      assume (desc.num_antennas == 3'd1);
+      assume (desc.num_layers == 3'd1);
+    end
+  end
+
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  lite_req_t lite_req;
+  lite_rsp_t lite_rsp;
+  logic irq;
+  logic doorbell;
+  logic script_done;
+
+  ckd_top #(
+      .Cfg(Cfg)
+  ) u_top (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .axi_req_o (axi_req),
+      .axi_rsp_i (axi_rsp),
+      .lite_req_i(lite_req),
+      .lite_rsp_o(lite_rsp),
+      .irq_o     (irq)
+  );
+
+  fv_axi_mem #(
+      .MaxWait(MaxWait)
+  ) u_mem (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp),
+      .desc_i   (desc_i),
+      .data_i   (data_i),
+      .stall_i  (stall_i)
+  );
+
+  fv_lite_script #(
+      .Steps     (Steps),
+      .Addr      (ScriptAddr),
+      .Data      (ScriptData),
+      .FreeWrites(!Completion),
+      .FreeCount (4),
+      .FreeAddr  (FreeAddr)
+  ) u_lite (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .lite_req_o   (lite_req),
+      .lite_rsp_i   (lite_rsp),
+      .free_valid_i (free_valid_i),
+      .free_select_i(free_select_i),
+      .free_data_i  (free_data_i),
+      .doorbell_o   (doorbell),
+      .script_done_o(script_done)
+  );
+
+  // cycles from the doorbell to the record's write response
+  localparam int unsigned CountWidth = $clog2(Bound + 2);
+
+  logic counting_q;
+  logic record_seen_q;
+  logic [CountWidth-1:0] count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      counting_q    <= 1'b0;
+      record_seen_q <= 1'b0;
+      count_q       <= '0;
+    end else begin
+      if (doorbell) begin
+        counting_q <= 1'b1;
+      end
+      if (counting_q && !record_seen_q && count_q != CountWidth'(Bound + 1)) begin
+        count_q <= count_q + 1'b1;
+      end
+      if (counting_q && irq) begin
+        record_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n && Completion) begin
+      record_in_bound : assert (record_seen_q || count_q <= CountWidth'(Bound));
+      record_written : cover (record_seen_q);
+    end
+  end
+
+endmodule

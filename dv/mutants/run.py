@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+"""Apply each row of the mutant table to a copy of the RTL and run its bench.
+
+A row is killed when its bench fails a check or its cycle watchdog ends the
+run. A row whose bench does not build is reported as not building, a row whose
+old text is no longer in its file as gone, and a run cut off by the wall-clock
+limit as undecided; none of these counts as a kill.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def read_table(path):
+    with path.open(newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE,
+                                   escapechar="\\"))
+
+
+def locate(lines, old, recorded):
+    matches = [index for index, text in enumerate(lines) if text.strip() == old]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index + 1 - recorded))
+
+
+def make_copy(row, work):
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "dv").mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    os.symlink(ROOT / "dv" / "macros", work / "dv" / "macros")
+    os.symlink(ROOT / "sw", work / "sw")
+
+    path = work / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = locate(lines, row["old"], int(row["line"]))
+    if index is None:
+        return None
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return index + 1
+
+
+def make(args, cwd, log, timeout):
+    with log.open("a") as handle:
+        handle.write(f"$ make {' '.join(args)}\n")
+        handle.flush()
+        try:
+            result = subprocess.run(["make", "--no-print-directory", *args], cwd=cwd,
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return None
+    return result.returncode
+
+
+def run_row(row, out, timeout):
+    work = out / row["id"]
+    log = out / f"{row['id']}.log"
+    log.write_text("")
+    start = time.monotonic()
+
+    line = make_copy(row, work)
+    if line is None:
+        return row, "gone", "", 0.0
+
+    bench = ROOT / row["test"]
+    # a light C++ build, because each mutant is built once and run for seconds
+    overrides = [f"ROOT={work}", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+    query = subprocess.run(
+        ["make", "--no-print-directory", "-s", *overrides,
+         "--eval=mutant-binary: ; @echo $(BINARY)", "mutant-binary"],
+        cwd=bench, capture_output=True, text=True)
+    binary = query.stdout.strip()
+    if query.returncode != 0 or not binary:
+        return row, "no-binary", str(line), time.monotonic() - start
+
+    status = make([*overrides, binary], bench, log, timeout)
+    if status is None:
+        return row, "undecided", str(line), time.monotonic() - start
+    if status != 0:
+        # only a Verilator error in the mutated copy counts as a mutant that does not build
+        outcome = "no-build" if "%Error" in log.read_text() else "error"
+        return row, outcome, str(line), time.monotonic() - start
+
+    remaining = max(1.0, timeout - (time.monotonic() - start))
+    status = make([*overrides, "test"], bench, log, remaining)
+    elapsed = time.monotonic() - start
+    if status is None:
+        return row, "undecided", str(line), elapsed
+    return row, ("killed" if status != 0 else "survived"), str(line), elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=Path, default=Path(__file__).with_name("mutants.tsv"))
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--units", default="", help="comma-separated units, all when empty")
+    parser.add_argument("--ids", default="", help="comma-separated row ids, all when empty")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=float, default=900.0,
+                        help="wall-clock limit per row in seconds")
+    parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    if args.units:
+        units = set(args.units.split(","))
+        rows = [row for row in rows if row["unit"] in units]
+    if args.ids:
+        ids = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in ids]
+    args.out = args.out.resolve()
+    args.out.mkdir(parents=True, exist_ok=True)
+    venv = ROOT / "build" / "pyenv" / "bin" / "python"
+    if "PYTHON" not in os.environ and venv.exists():
+        os.environ["PYTHON"] = str(venv)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_row, row, args.out, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, line, elapsed = future.result()
+            results.append((row, outcome, line, elapsed))
+            print(f"{row['id']:4} {row['unit']:6} {outcome:9} {elapsed:6.0f} s  "
+                  f"{row['file']}:{line or row['line']}", flush=True)
+            if not args.keep and (args.out / row["id"]).exists():
+                shutil.rmtree(args.out / row["id"])
+
+    results.sort(key=lambda item: item[0]["id"])
+    summary = args.out / "results.tsv"
+    with summary.open("w") as handle:
+        handle.write("id\tunit\tkind\toutcome\tline\tseconds\twaiver\n")
+        for row, outcome, line, elapsed in results:
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{outcome}\t{line}\t"
+                         f"{elapsed:.0f}\t{row['waiver']}\n")
+
+    counts = {}
+    for _, outcome, _, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
+
+    waived = [row for row, outcome, _, _ in results if outcome == "survived" and row["waiver"]]
+    failing = [row for row, outcome, _, _ in results
+               if outcome in ("undecided", "no-binary", "error")
+               or (outcome == "survived" and not row["waiver"])]
+    if len([row for row in rows if row["waiver"]]) > 2:
+        print("more than two waived rows in the table")
+        return 1
+    for row in waived:
+        print(f"{row['id']} survives, waived: {row['waiver']}")
+    for row in failing:
+        print(f"{row['id']} not killed: {row['file']} '{row['old']}'")
+    return 1 if failing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
