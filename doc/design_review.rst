@@ -4,19 +4,20 @@ Design review
 The architecture was reviewed before any RTL by reviewers who had no part in
 it and worked from the requirements and the plan alone. A second reading of the
 plan and the requirements added DR-12 and DR-13. Each finding below was checked
-against the plan and the plan was changed as stated. The last column names the
-test or run that covers the finding and says whether it has been run on the
-design as it stands.
+against the plan and the plan was changed as stated. The last two columns name
+the tests, assertions or proofs that cover the finding and give their last
+result on the design as it stands, with the make target that ran them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 30 8 30 25
+   :widths: 6 24 7 23 22 18
 
    * - Label
      - Failing case
      - Severity
      - Fix
-     - Test or run
+     - Covered by
+     - Last result
    * - DR-1
      - The gating plan clocked only tint, cov and wgt while wgt wrote segment-0
        weights into the eq weight RAM, CP-OFDM data crossed a gated tdec,
@@ -26,33 +27,38 @@ design as it stands.
      - eq is clocked from the first segment's solve, llr selects eq or tdec so
        CP-OFDM bypasses tdec, reports travel in band, coefficient banks are
        registers in cmd.
-     - Assertion per inter-unit stream in ``ckd_top`` (valid implies the
-       consumer's clock enable), on in every top-level test; top-level test
-       ``coef_job``. Both pass. The formal property is not written yet.
+     - Concurrent assertion per inter-unit stream in ``ckd_top`` (valid
+       implies the consumer's clock enable), on in every top-level test;
+       top-level test ``coef_job``; proof ``top`` gate.
+     - Assertions hold in every top-level test run and ``coef_job`` passes
+       (``make tb-test``). The proof fails: it is undecided at @GATE@.
    * - DR-2
      - The timing slope stopped in tint, so eq had nothing to restore the ramp
        with and every RE kept a phase of θ·k (0.19 rad per subcarrier at 1 µs).
      - critical
      - The slope goes with the channel-read response and the weight segment
        header to eq.
-     - Top-level case ``case_timing_1us_256qam`` against the model: passes.
+     - Top-level case ``case_timing_1us_256qam`` against the model.
+     - Passes (``make tb-test``).
    * - DR-3
      - Each position was stored with its own slope, so the phase between
        positions held (θ₁ − θ₀)·k, up to 0.33 rad at PRB 272.
      - high
      - Pass 1 runs over all positions before any pass 2, giving one slope per
        layer per job.
-     - Top-level case ``case_cfo_three_positions`` against the model (records
-       with the CFO report and SINR included): passes.
+     - Top-level case ``case_cfo_three_positions`` against the model, records
+       with the CFO report and SINR included.
+     - Passes (``make tb-test``).
    * - DR-4
      - Frequency despreading came before ramp removal, so a port leaked into
        its CDM partner at about sin α, near 20 dB of isolation at 0.5 µs.
      - high
      - In pass 2 ls rotates each layer's LS values by the job's slope before
        despreading.
-     - Model accuracy test ``two_layers_shared_group_1us`` (``make
-       model-test``): passes in the fixed-point and float models. It has not
-       been run through the RTL.
+     - Model accuracy test ``two_layers_shared_group_1us`` in the fixed-point
+       and float models.
+     - Passes in both models (``make model-test``). It has not been run
+       through the RTL.
    * - DR-5
      - A reset in mid-traffic would strand an open write burst and outstanding
        reads if the interconnect kept running; a fatal error could let a late
@@ -62,8 +68,8 @@ design as it stands.
        and flagged; a fatal error drains, writes no further record and sets
        IDLE after the drain; disabling also drains.
      - Top-level tests ``reset_traffic``, ``reset_solo``, ``reset_access``,
-       ``fatal_fetch``, ``fatal_record``, ``unexpected``. See
-       doc/known_issues.rst for the ones that fail.
+       ``fatal_fetch``, ``fatal_record``, ``unexpected``.
+     - All pass (``make tb-test``).
    * - DR-6
      - Held operands of unused lanes kept values from an earlier job and were
        still summed, biasing a 2-antenna job that followed a 4×4 job.
@@ -71,7 +77,8 @@ design as it stands.
      - Products of disabled lanes are forced to zero at adder inputs, with an
        assertion.
      - Top-level case ``case_lanes_4x4_then_2x1`` against the model, which
-       computes each job alone: passes.
+       computes each job alone.
+     - Passes (``make tb-test``).
    * - DR-7
      - An abort naming a job that had just finished could write a second
        record or abort the next job; an abort in the same cycle as a read
@@ -84,6 +91,7 @@ design as it stands.
        ``abort_bus_error``, ``abort_commit``. The exact same-cycle tie can be
        lined up only at the ports, so ``abort_bus_error`` sweeps the abort
        across the error and checks both outcomes and their order.
+     - All pass (``make tb-test``).
    * - DR-8
      - The Gold start was taken from the PRB index, so every carrier with a
        nonzero N_grid^start got every pilot wrong.
@@ -91,7 +99,8 @@ design as it stands.
      - The descriptor carries N_grid^start and the jump target counts from
        CRB 0, 15 jump stages.
      - ckd_dmrs unit bench against py3gpp at the largest CRB; top-level case
-       ``case_carrier_edges`` with the pilot monitor. Both pass.
+       ``case_carrier_edges`` with the pilot monitor; proof ``dmrs_jump``.
+     - @DR8@
    * - DR-9
      - A 32-byte rule on grid strides refused the packed 273-PRB row of
        13,104 bytes, so the full-band job could not run.
@@ -100,22 +109,25 @@ design as it stands.
        ckd_dma aligns each antenna on its own.
      - ckd_dma unit bench with packed rows and every offset modulo 32;
        top-level cases ``case_full_band_packed`` and ``case_full_band_uc1``.
-       All pass.
+     - @DR9@
    * - DR-10
      - A 32-bit sequence RAM took one value per cycle while fill beats carry
        eight, holding RREADY low for about 1,400 cycles.
      - low
      - Sequence RAM words are 256 bits, one fill beat per word.
-     - Not built: the sequence-RAM path comes with the DFT-s-OFDM pilots.
+     - Not yet covered. The sequence-RAM path and its ckd_dmrs bench test (a
+       270-PRB sequence filled at one cycle per beat) are not part of this
+       design yet.
+     - Not run: no test exists.
    * - DR-11
      - With one exponent per PRB and 16-bit mantissas, later LDL pivots at
        30 dB kept only a few significant bits.
      - advisory
      - Each pivot and its reciprocal keep their own exponent.
-     - Model accuracy test at 30 dB with four layers (fixed against float,
-       ``make model-test``) and the ckd_wgt unit bench against a
-       double-precision solve: both pass. The RTL is bit-exact with the model
-       on every top-level CP-OFDM case.
+     - Model accuracy test at 30 dB with four layers (fixed against float)
+       and the ckd_wgt unit bench against a double-precision solve. The RTL
+       is bit-exact with the model on every top-level CP-OFDM case.
+     - @DR11@
    * - DR-12
      - After a disable or a fatal error the plan left the fetched but unstarted
        descriptors and the ring indices undefined, so a restart could run
@@ -126,6 +138,7 @@ design as it stands.
        Re-enabling fetches them again; rewriting the ring registers drops them
        and zeroes both indices.
      - Top-level tests ``disable``, ``disable_running`` and ``fatal_fetch``.
+     - All pass (``make tb-test``).
    * - DR-13
      - A double-symbol position had no defined time. With pairs {3, 4} and
        {10, 11}, symbol 7 is nearer the second pair by first symbol but ties
@@ -136,4 +149,5 @@ design as it stands.
        used for the segment map, the CFO estimate and derotation.
      - ckd_cmd_decode unit bench (segment ties, including double symbol);
        model test of ``double_symbol_cfo`` against the transmitted symbols;
-       top-level case ``case_double_symbol_cfo``. All pass.
+       top-level case ``case_double_symbol_cfo``.
+     - @DR13@

@@ -22,12 +22,8 @@ Features not built
        ``case_mixed_slot_16`` fail on the first pilot. The DR-10 test is not
        written. ckd_tdec, the DFT-s-OFDM parts of ckd_eq, ckd_wgt, ckd_cov
        and ckd_llr are built and pass their unit benches.
-   * - Top-level formal properties
-     - No proof yet that no valid reaches a gated unit (the concurrent
-       assertion in ``ckd_top`` runs in every simulation) or that a
-       small-grid job completes within a bound.
-   * - Coverage and mutation targets
-     - ``make coverage`` and ``make mutants`` are not written yet.
+   * - Coverage target
+     - ``make coverage`` is not written yet.
    * - Synthesis and layout
      - ``make synth`` runs, but the whole top level has not been synthesized
        to the end, and ckd_wgt alone ran out of memory in abc. Ten units
@@ -46,6 +42,16 @@ Failing tests
      - Failure
    * - ``case_dfts_bpsk_qpsk``, ``case_dfts_low_snr``, ``case_mixed_slot_16``
      - DFT-s-OFDM pilots, see above.
+   * - ``make formal``, proofs ``top`` gate and ``top`` completion
+     - Undecided: each stops at its time limit long before its depth, so
+       neither "no valid reaches a gated unit" nor the completion bound of a
+       small job is proven. The gate property holds in every simulation
+       through the concurrent assertions in ``ckd_top``.
+   * - ``make mutants``, row m17
+     - Survives. ``>>>`` to ``>>`` in the CORDIC input scaling of
+       ckd_tint_cfo changes the result only when a correlation component is
+       exactly -2^37, which the ckd_tint bench never drives. ckd_tint's rows
+       stay out of the CI share until a test kills it.
 
 Weaknesses
 ----------

@@ -46,10 +46,16 @@ Levels
      - ``make tb-test``
    * - Formal
      - SymbiYosys: ckd_dmrs jump-ahead against serial stepping; ckd_dma burst
-       accounting and write-once
+       accounting and write-once; at the top level, no valid to a gated unit
+       and a small job's completion bound
      - ``make formal``
+   * - Mutation
+     - one-line RTL faults from a committed table, each run against its unit
+       bench on a copy of the RTL
+     - ``make mutants``
 
-``make test`` runs the model tests, every unit bench and the top-level tests.
+``make test`` runs the model tests, every unit bench, the top-level tests, the
+proofs listed for CI below and the CI share of the mutants.
 Assertions are on in every simulation, including the assertion in
 ``ckd_top`` that a valid stream never meets a gated consumer (DR-1).
 
@@ -162,35 +168,146 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on reduced configurations. Each property is
-an immediate assertion in a wrapper under ``dv/formal`` and the same property
-is a concurrent assertion in the RTL. The proofs are not yet part of CI.
+an immediate assertion in a wrapper under ``dv/formal`` and, where it is a
+property of the RTL alone, the same property is a concurrent assertion in the
+RTL that runs in every simulation. A proof passes only when SymbiYosys reports
+PASS. A proof that times out or stops short of its depth fails.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 48 28
+   :widths: 16 30 30 24
 
    * - Proof
      - Property
-     - Depth and scope
+     - Configuration, depth and cuts
+     - Last run
    * - ``dmrs_jump`` jump
      - jump-ahead equals serial stepping for any x2 state
-     - start offsets below 64, bounded to depth 84, which completes every
-       offset in that range
+     - ckd_dmrs_jump alone, start offsets below 64, bounded to depth 84, which
+       completes every offset in that range; nothing cut
+     - @JUMP@
    * - ``dmrs_jump`` table
      - stage 0 is one step and stage k+1 is stage k applied twice, for both
        matrix tables
-     - unbounded (the map is linear, so the 31 unit vectors cover every state)
+     - unbounded (the map is linear, so the 31 unit vectors cover every
+       state); nothing cut
+     - with the jump proof
    * - ``dma`` read
      - one response per read burst and per ID, unexpected responses flagged
        exactly, at most MaxReads outstanding, no 4 KB crossing
-     - unbounded (abc pdr); IdWidth 2, MaxReads 4, two antennas
+     - ckd_dma_read, IdWidth 2, MaxReads 4, two antennas, unbounded (abc
+       pdr); nothing cut
+     - @DMA@
    * - ``dma`` write
      - one response per write burst, unexpected responses flagged exactly, at
        most MaxWrites outstanding, no 4 KB crossing
-     - unbounded (abc pdr); MaxWrites 2, one layer, 4-beat bursts
+     - ckd_dma_write, MaxWrites 2, one layer, 4-beat bursts, unbounded (abc
+       pdr); nothing cut
+     - with the read proof
    * - ``dma`` write order
      - each LLR beat address written at most once per job, W never ahead of AW
-     - bounded to depth 14
+     - ckd_dma_write as above, bounded to depth 14
+     - with the read proof
+   * - ``top`` gate
+     - no inter-unit stream is valid while its consumer's clock enable is low
+       (the 22 streams of ckd_top)
+     - ckd_top with one antenna, one layer, MaxPrbs 2, a two-entry queue,
+       MaxReads 2 and MaxWrites 2; depth 600, which is meant to cover the
+       setup and one small job; nothing cut
+     - @GATE@
+   * - ``top`` completion
+     - a job raises its record interrupt within 2,000 cycles of the doorbell
+     - ckd_top with one antenna, one layer and MaxPrbs 1 on a memory whose
+       every wait ends after at most 2 cycles; every descriptor with one PRB,
+       one antenna, one layer, CP-OFDM and slot sequence 0; depth 2,060;
+       nothing cut
+     - @DONE@
+
+The top-level proofs run ckd_top as it is built, with its own control path.
+The harness under ``dv/formal/top`` supplies the memory, the register writes
+and the reset, and touches the design only at the ports of ckd_top and, for
+the gate property, at the stream nets between its units. The memory serves one
+read burst and one write burst at a time, in order, with OKAY responses. Its
+read data is free on every beat, except that a descriptor read returns a free
+descriptor that the harness restricts as stated above, and every handshake
+waits a free number of cycles up to the memory's limit. The register script
+sets the completion ring base, both rings to two entries, the JOB_DONE and
+JOB_ERROR interrupts, CTRL.ENABLE and then DRING_PROD to 1, which is the
+doorbell. In the gate proof the script is followed by writes of free data, at
+free times, to ABORT, CTRL, DRING_PROD and SLOT_READY. DFT-s-OFDM descriptors
+are excluded because their sequence pilots are not built. Each clock gate
+becomes a clock enable of the flip-flops and memory write ports behind it
+(``formalff -declockgate`` and ``dv/formal/top/declock_memory.py``), so the
+model has one clock.
+
+The completion bound has no concurrent assertion in the RTL, because it
+depends on the memory's latency. The bound of 2,000 cycles was chosen from a
+simulation hint: ``case_carrier_edges`` finishes its one-PRB, one-position
+job 644 cycles after the descriptor fetch. A one-PRB job with four positions
+and 256QAM takes longer, and only the proof can confirm the bound.
+
+Neither top-level proof reaches its depth. With 33,500 cells and 1.2 Mbit of
+memory in the model, each BMC step takes about 18 s, so the gate proof would
+need hours to cover a small job. Cutting the datapath does not shrink the
+model enough, because memories that hold both samples and control flags keep
+the sample logic in the cone of the properties, and the multipliers of
+ckd_cmd_decode compute the LLR byte counts that decide when a job commits.
+
+The proofs that fit in CI run from ``make test`` (target ``formal-ci``): the
+``dmrs_jump`` and ``dma`` proofs. The top-level proofs run only under ``make
+formal`` because they take more than ten minutes each and do not finish.
+
+Mutation
+--------
+
+``make mutants`` applies the one-line faults of ``dv/mutants/mutants.tsv`` to
+copies of the RTL and runs each one against the unit bench that should catch
+it. ``dv/mutants/draw.py`` drew the 30 rows with seed 20261220, before any run:
+two rows from each of the twelve RTL groups (ckd_cmd is split into its
+sequencing and its decode, which have separate benches) and a third from the
+six groups with the most candidate lines, alternately from control and
+datapath lines, so that 15 rows are control and 15 datapath. shuf draws the
+lines, with a random source derived from the seed. A candidate is a statement
+line of a unit's RTL files outside the port list and the assertions. A line is
+counted as control when it names a handshake, state, counter, flag or address.
+The fault is the first operator of the list below that applies to the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operator
+     - Replacement
+   * - eq-ne, ne-eq
+     - ``==`` and ``!=`` swapped
+   * - and-or, or-and
+     - ``&&`` and ``||`` swapped
+   * - lt-le, gt-ge, ge-gt
+     - ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``
+   * - not-drop, inv-drop
+     - a ``!`` or ``~`` removed
+   * - true-false, false-true
+     - ``1'b1`` and ``1'b0`` swapped
+   * - add-sub, sub-add
+     - binary ``+`` and ``-`` swapped
+   * - ashr-shr
+     - ``>>>`` to ``>>``
+   * - xor-or
+     - ``^`` to ``|``
+
+``dv/mutants/run.py`` copies ``rtl/`` for each row, finds the row's old text
+in its file (the match nearest the recorded line, so that a row survives line
+moves) and replaces it with the new text, then builds and runs the bench with
+``ROOT`` pointing at the copy. A row is killed when its bench fails a check or
+its cycle watchdog ends the run. A row whose old text is gone is reported as
+gone, one that does not build (a Verilator error in the copy) as not
+building, and a run cut off by the wall-clock limit as undecided. Gone and
+non-building rows leave the table, later draws only append rows
+(``draw.py`` keeps every existing row), and at most two surviving rows may
+carry a waiver, each with an equivalence proof. ``make mutants`` fails on any
+survivor without a waiver, any undecided run and any harness error.
+
+@MUTANTS@
 
 Results
 -------
@@ -218,8 +335,7 @@ Results
 Not yet run or written
 ----------------------
 
-``make coverage`` and ``make mutants`` do not exist yet, so line, branch and
-cover-point coverage has not been measured and no mutation table has been
-drawn. The formal properties "no valid reaches a gated unit" and "a small-grid
-job completes within a bound" are not written. The accuracy cases with two and
-four layers at 0 to 30 dB run in the model only, not through the RTL.
+``make coverage`` does not exist yet, so line, branch and cover-point coverage
+has not been measured. The top-level proofs are written but undecided (see
+Formal proofs). The accuracy cases with two and four layers at 0 to 30 dB run
+in the model only, not through the RTL.

@@ -1,15 +1,17 @@
-# gate: no stream is valid while its consumer's clock is stopped, bounded to the depth below
-# completion: a one-PRB one-antenna one-layer job writes its record within Bound cycles of the
-# doorbell, bounded to the depth below
+# gate: no stream is valid while its consumer's clock is stopped, to the depth below, which
+# is meant to cover the setup and one small job
+# completion: a one-PRB one-antenna one-layer job raises its record interrupt within Bound
+# cycles of the doorbell; the depth covers the setup and the bound
+# Either run ends after the timeout, and a run that has not reached its depth fails.
 [tasks]
 gate
 completion
 
 [options]
 mode bmc
-gate: depth 400
-completion: depth 800
-timeout 3600
+gate: depth 600
+completion: depth 2060
+timeout 600
 
 [engines]
 smtbmc yices
