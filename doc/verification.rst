@@ -214,10 +214,11 @@ PASS. A proof that times out or stops short of its depth fails.
      - ckd_top with one antenna, one layer, MaxPrbs 2, a two-entry queue,
        MaxReads 2 and MaxWrites 2; depth 600, which is meant to cover the
        setup and one small job; nothing cut
-     - @GATE@
+     - FAIL: time limit of 600 s reached after step 11 of 600, no
+       counterexample up to step 11 (``make formal``)
    * - ``top`` completion
      - a job raises its record interrupt within 2,000 cycles of the doorbell
-     - ckd_top with one antenna, one layer and MaxPrbs 1 on a memory whose
+     - ckd_top with one antenna, one layer and MaxPrbs 2 on a memory whose
        every wait ends after at most 2 cycles; every descriptor with one PRB,
        one antenna, one layer, CP-OFDM and slot sequence 0; depth 2,060;
        nothing cut
@@ -248,10 +249,12 @@ and 256QAM takes longer, and only the proof can confirm the bound.
 
 Neither top-level proof reaches its depth. With 33,500 cells and 1.2 Mbit of
 memory in the model, each BMC step takes about 18 s, so the gate proof would
-need hours to cover a small job. Cutting the datapath does not shrink the
-model enough, because memories that hold both samples and control flags keep
-the sample logic in the cone of the properties, and the multipliers of
-ckd_cmd_decode compute the LLR byte counts that decide when a job commits.
+need hours to cover a small job. A cone-of-influence reduction from the
+assertions, with cells split to single bits, removed no multiplier, because
+memories hold samples next to control flags and a memory enters the cone
+whole. Cutting every multiplier would not help the completion proof either,
+because the multipliers of ckd_cmd_decode compute the LLR byte counts that
+decide when a job commits.
 
 The proofs that fit in CI run from ``make test`` (target ``formal-ci``): the
 ``dmrs_jump`` and ``dma`` proofs. The top-level proofs run only under ``make
@@ -307,7 +310,93 @@ non-building rows leave the table, later draws only append rows
 carry a waiver, each with an equivalence proof. ``make mutants`` fails on any
 survivor without a waiver, any undecided run and any harness error.
 
-@MUTANTS@
+The last run of all 30 rows killed 29. Every row built and every row's old
+text was found, so the table still holds the 30 rows of the first draw.
+
+.. list-table:: Mutant results (``make mutants``)
+   :header-rows: 1
+   :widths: 14 10 10 10 56
+
+   * - Unit
+     - Rows
+     - Killed
+     - Survived
+     - Bench
+   * - ckd_cmd
+     - 3
+     - 3
+     - 0
+     - ``dv/unit/cmd``
+   * - ckd_cmd_decode
+     - 2
+     - 2
+     - 0
+     - ``dv/unit/decode``
+   * - ckd_dma
+     - 3
+     - 3
+     - 0
+     - ``dv/unit/dma``
+   * - ckd_dmrs
+     - 2
+     - 2
+     - 0
+     - ``dv/unit/dmrs``
+   * - ckd_ls
+     - 2
+     - 2
+     - 0
+     - ``dv/unit/ls``
+   * - ckd_fint
+     - 3
+     - 3
+     - 0
+     - ``dv/unit/fint``
+   * - ckd_tint
+     - 2
+     - 1
+     - 1 (m17)
+     - ``dv/unit/tint``
+   * - ckd_cov
+     - 3
+     - 3
+     - 0
+     - ``dv/unit/cov``
+   * - ckd_wgt
+     - 3
+     - 3
+     - 0
+     - ``dv/unit/wgt``
+   * - ckd_eq
+     - 2
+     - 2
+     - 0
+     - ``dv/unit/eq``
+   * - ckd_tdec
+     - 3
+     - 3
+     - 0
+     - ``dv/unit/tdec``
+   * - ckd_llr
+     - 2
+     - 2
+     - 0
+     - ``dv/unit/llr``
+
+Row m17 replaces ``>>>`` by ``>>`` where ckd_tint_cfo scales the correlation
+down to the CORDIC input. The two differ only when the correlation's real or
+imaginary part is exactly -2^37, the one value whose magnitude sets bit 37.
+The unit's own ``magnitude_fits`` assertion fails on that value, so a test
+that kills m17 also fails on the unchanged design. The row is not waived,
+because no equivalence proof has been written, and it is listed in
+doc/known_issues.rst.
+
+CI runs the rows of every unit whose rows are all killed (target
+``mutants-ci``, every unit but ckd_tint) from ``make test``, with half the
+cores as parallel jobs. One row takes 40 s to 5 minutes, most of it the
+bench's Verilator build. The 30 rows took about 55 minutes one at a time on a
+shared, heavily loaded machine, so the CI share is expected to take about ten
+minutes with four jobs on eight cores.
 
 Results
 -------

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants into the mutant table.
-
-Candidate lines of each unit are split into control and datapath lines, shuf
-draws from each pool with a random source derived from the seed, and the fault
-is the first operator of OPERATORS that applies to the line. Rows already in the
-table keep their place and their text, so a later draw only appends.
-"""
+"""Draw one-line RTL mutants into the mutant table; existing rows are kept."""
 
 import argparse
 import csv

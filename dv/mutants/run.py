@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each row of the mutant table to a copy of the RTL and run its bench.
-
-A row is killed when its bench fails a check or its cycle watchdog ends the
-run. A row whose bench does not build is reported as not building, a row whose
-old text is no longer in its file as gone, and a run cut off by the wall-clock
-limit as undecided; none of these counts as a kill.
-"""
+"""Run every mutant of the table on a copy of the RTL against its bench."""
 
 import argparse
 import concurrent.futures

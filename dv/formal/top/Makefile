@@ -7,7 +7,7 @@ RTL     := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f)
 gate_SOURCES       := fv_gate_check.sv fv_gate_bind.sv
 gate_PARAMS        := -G Completion=0 -G MaxPrbs=2
 completion_SOURCES :=
-completion_PARAMS  := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G Bound=2000
+completion_PARAMS  := -G Completion=1 -G MaxPrbs=2 -G MaxWait=2 -G Bound=2000
 
 PROOFS ?= gate completion
 

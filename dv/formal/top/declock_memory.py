@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Move memory write ports off gated clocks in a flattened RTLIL model.
-
-formalff -declockgate rewrites flip-flops behind a clock gate but leaves
-$memwr_v2 cells on the gated clock. Each such port is moved to the ungated
-clock and its enable is ANDed with the gate's latched enable, the same rewrite
-that formalff applies to the flip-flops.
-"""
+"""Move memory write ports behind a clock gate onto the ungated clock."""
 
 import re
 import sys

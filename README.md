@@ -57,10 +57,11 @@ and checks that the generated constant tables are current. `elab` reads the
 whole design into Yosys and fails on a latch, a combinational loop or an
 undriven or multiply driven net. `test` installs the Python packages the model
 imports (py3gpp, pytest) into a virtual environment under build/, runs the
-model's own tests, every unit bench, and the top-level testbench on the model's
-cases and the directed tests. `make formal` runs the SymbiYosys proofs and is
-not yet part of CI. The tools are those of the rtl-flow machine image:
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible and
+model's own tests, every unit bench, the top-level testbench on the model's
+cases and the directed tests, the unit-level SymbiYosys proofs and the CI share
+of the mutants. `make formal` runs every proof and `make mutants` every mutant,
+as doc/verification.rst describes. The tools are those of the rtl-flow machine
+image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible and
 Python 3.11 with NumPy.
 
 ## Features
