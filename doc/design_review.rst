@@ -101,7 +101,8 @@ result on the design as it stands, with the make target that ran them.
        CRB 0, 15 jump stages.
      - ckd_dmrs unit bench against py3gpp at the largest CRB; top-level case
        ``case_carrier_edges`` with the pilot monitor; proof ``dmrs_jump``.
-     - @DR8@
+     - All pass: the ckd_dmrs bench (``make unit-test``), the case
+       (``make tb-test``) and the proof (``make formal``).
    * - DR-9
      - A 32-byte rule on grid strides refused the packed 273-PRB row of
        13,104 bytes, so the full-band job could not run.
@@ -110,7 +111,8 @@ result on the design as it stands, with the make target that ran them.
        ckd_dma aligns each antenna on its own.
      - ckd_dma unit bench with packed rows and every offset modulo 32;
        top-level cases ``case_full_band_packed`` and ``case_full_band_uc1``.
-     - @DR9@
+     - All pass: the ckd_dma bench (``make unit-test``) and both cases
+       (``make tb-test``).
    * - DR-10
      - A 32-bit sequence RAM took one value per cycle while fill beats carry
        eight, holding RREADY low for about 1,400 cycles.
@@ -128,7 +130,8 @@ result on the design as it stands, with the make target that ran them.
      - Model accuracy test at 30 dB with four layers (fixed against float)
        and the ckd_wgt unit bench against a double-precision solve. The RTL
        is bit-exact with the model on every top-level CP-OFDM case.
-     - @DR11@
+     - All pass: the model test (``make model-test``), the ckd_wgt bench
+       (``make unit-test``) and every CP-OFDM case (``make tb-test``).
    * - DR-12
      - After a disable or a fatal error the plan left the fetched but unstarted
        descriptors and the ring indices undefined, so a restart could run
@@ -151,4 +154,5 @@ result on the design as it stands, with the make target that ran them.
      - ckd_cmd_decode unit bench (segment ties, including double symbol);
        model test of ``double_symbol_cfo`` against the transmitted symbols;
        top-level case ``case_double_symbol_cfo``.
-     - @DR13@
+     - All pass: the decode bench (``make unit-test``), the model test
+       (``make model-test``) and the case (``make tb-test``).

@@ -185,7 +185,7 @@ PASS. A proof that times out or stops short of its depth fails.
      - jump-ahead equals serial stepping for any x2 state
      - ckd_dmrs_jump alone, start offsets below 64, bounded to depth 84, which
        completes every offset in that range; nothing cut
-     - @JUMP@
+     - PASS, both tasks in 2 min 17 s (``make formal``)
    * - ``dmrs_jump`` table
      - stage 0 is one step and stage k+1 is stage k applied twice, for both
        matrix tables
@@ -197,7 +197,8 @@ PASS. A proof that times out or stops short of its depth fails.
        exactly, at most MaxReads outstanding, no 4 KB crossing
      - ckd_dma_read, IdWidth 2, MaxReads 4, two antennas, unbounded (abc
        pdr); nothing cut
-     - @DMA@
+     - PASS, the five read, write, order and cover tasks in 1 min 14 s
+       (``make formal``)
    * - ``dma`` write
      - one response per write burst, unexpected responses flagged exactly, at
        most MaxWrites outstanding, no 4 KB crossing
@@ -222,7 +223,8 @@ PASS. A proof that times out or stops short of its depth fails.
        every wait ends after at most 2 cycles; every descriptor with one PRB,
        one antenna, one layer, CP-OFDM and slot sequence 0; depth 2,060;
        nothing cut
-     - @DONE@
+     - FAIL: time limit of 600 s reached after step 10 of 2,060, no
+       counterexample up to step 10 (``make formal``)
 
 The top-level proofs run ckd_top as it is built, with its own control path.
 The harness under ``dv/formal/top`` supplies the memory, the register writes
@@ -257,8 +259,10 @@ because the multipliers of ckd_cmd_decode compute the LLR byte counts that
 decide when a job commits.
 
 The proofs that fit in CI run from ``make test`` (target ``formal-ci``): the
-``dmrs_jump`` and ``dma`` proofs. The top-level proofs run only under ``make
-formal`` because they take more than ten minutes each and do not finish.
+``dmrs_jump`` and ``dma`` proofs, about 3.5 minutes together on a shared
+machine. The top-level proofs run only under ``make formal``. Each one ends at
+its 600 s limit, most of it spent preparing the model, and a run long enough
+to reach its depth would take hours, far past the ten minutes that CI allows.
 
 Mutation
 --------
