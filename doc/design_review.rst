@@ -32,7 +32,7 @@ result on the design as it stands, with the make target that ran them.
        top-level test ``coef_job``; proof ``top`` gate.
      - Assertions hold in every top-level test run and ``coef_job`` passes
        (``make tb-test``). The proof fails: it stopped at its 600 s limit
-       after step 11 of 600 (``make formal``).
+       after step 13 of 800 (``make formal``).
    * - DR-2
      - The timing slope stopped in tint, so eq had nothing to restore the ramp
        with and every RE kept a phase of θ·k (0.19 rad per subcarrier at 1 µs).

@@ -50,8 +50,10 @@ Failing tests
    * - ``make mutants``, row m17
      - Survives. ``>>>`` to ``>>`` in the CORDIC input scaling of
        ckd_tint_cfo changes the result only when a correlation component is
-       exactly -2^37, which the ckd_tint bench never drives. ckd_tint's rows
-       stay out of the CI share until a test kills it.
+       exactly -2^37, a value that the unit's own ``magnitude_fits``
+       assertion rejects, so no passing test can see it. Its equivalence is
+       not proven yet, so it is not waived. ckd_tint's rows stay out of the CI
+       share until it is killed or proven equivalent.
 
 Weaknesses
 ----------

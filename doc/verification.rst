@@ -213,10 +213,10 @@ PASS. A proof that times out or stops short of its depth fails.
      - no inter-unit stream is valid while its consumer's clock enable is low
        (the 22 streams of ckd_top)
      - ckd_top with one antenna, one layer, MaxPrbs 2, a two-entry queue,
-       MaxReads 2 and MaxWrites 2; depth 600, which is meant to cover the
-       setup and one small job; nothing cut
-     - FAIL: time limit of 600 s reached after step 11 of 600, no
-       counterexample up to step 11 (``make formal``)
+       MaxReads 2 and MaxWrites 2; depth 800, which covers the register
+       setup and a one-PRB job of 644 cycles (the hint below); nothing cut
+     - FAIL: time limit of 600 s reached after step 13 of 800, no
+       counterexample up to step 13 (``make formal``)
    * - ``top`` completion
      - a job raises its record interrupt within 2,000 cycles of the doorbell
      - ckd_top with one antenna, one layer and MaxPrbs 2 on a memory whose
@@ -392,8 +392,9 @@ down to the CORDIC input. The two differ only when the correlation's real or
 imaginary part is exactly -2^37, the one value whose magnitude sets bit 37.
 The unit's own ``magnitude_fits`` assertion fails on that value, so a test
 that kills m17 also fails on the unchanged design. The row is not waived,
-because no equivalence proof has been written, and it is listed in
-doc/known_issues.rst.
+because its equivalence is not proven: a SymbiYosys miter of ckd_tint_cfo and
+its mutant under that input contract did not finish within 15 minutes, with
+abc pdr or with k-induction. It is listed in doc/known_issues.rst.
 
 CI runs the rows of every unit whose rows are all killed (target
 ``mutants-ci``, every unit but ckd_tint) from ``make test``, with half the

@@ -9,7 +9,7 @@ completion
 
 [options]
 mode bmc
-gate: depth 600
+gate: depth 800
 completion: depth 2060
 timeout 600
 
