@@ -399,9 +399,10 @@ abc pdr or with k-induction. It is listed in doc/known_issues.rst.
 CI runs the rows of every unit whose rows are all killed (target
 ``mutants-ci``, every unit but ckd_tint) from ``make test``, with half the
 cores as parallel jobs. One row takes 40 s to 5 minutes, most of it the
-bench's Verilator build. The 30 rows took about 55 minutes one at a time on a
-shared, heavily loaded machine, so the CI share is expected to take about ten
-minutes with four jobs on eight cores.
+bench's Verilator build. The last run of the 30 rows (``make mutants``, mostly
+with one job) took about 55 minutes on a shared, heavily loaded machine, so
+the CI share is expected to take about ten minutes with four jobs on eight
+cores. That time has not been measured on an idle machine.
 
 Results
 -------
