@@ -14,12 +14,8 @@ Features not built
 
    * - Feature
      - State
-   * - Top-level formal properties
-     - No proof yet that no valid reaches a gated unit (the concurrent
-       assertion in ``ckd_top`` runs in every simulation) or that a
-       small-grid job completes within a bound.
-   * - Coverage and mutation targets
-     - ``make coverage`` and ``make mutants`` are not written yet.
+   * - Coverage target
+     - ``make coverage`` is not written yet.
    * - Synthesis and layout
      - ``make synth`` runs, but the whole top level has not been synthesized
        to the end, and ckd_wgt alone ran out of memory in abc. Ten units
@@ -30,7 +26,24 @@ Features not built
 Failing tests
 -------------
 
-No test is listed in ``dv/tests/known_failing.txt``.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``make formal``, proofs ``top`` gate and ``top`` completion
+     - Undecided: each stops at its time limit long before its depth, so
+       neither "no valid reaches a gated unit" nor the completion bound of a
+       small job is proven. The gate property holds in every simulation
+       through the concurrent assertions in ``ckd_top``.
+   * - ``make mutants``, row m17
+     - Survives. ``>>>`` to ``>>`` in the CORDIC input scaling of
+       ckd_tint_cfo changes the result only when a correlation component is
+       exactly -2^37, a value that the unit's own ``magnitude_fits``
+       assertion rejects, so no passing test can see it. Its equivalence is
+       not proven yet, so it is not waived. ckd_tint's rows stay out of the CI
+       share until it is killed or proven equivalent.
 
 Weaknesses
 ----------
