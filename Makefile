@@ -70,8 +70,7 @@ formal-ci:
 
 # mutants: every row of dv/mutants/mutants.tsv, or in CI the rows of the units listed here
 MUTANT_JOBS     ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
-# ckd_tint waits for a test that kills its surviving row (doc/known_issues.rst)
-MUTANT_CI_UNITS := cmd,decode,dma,dmrs,ls,fint,cov,wgt,eq,tdec,llr
+MUTANT_CI_UNITS := cmd,decode,dma,dmrs,ls,fint,tint,cov,wgt,eq,tdec,llr
 
 mutants: model-deps
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD)/mutants

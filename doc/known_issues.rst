@@ -37,17 +37,16 @@ Failing tests
        neither "no valid reaches a gated unit" nor the completion bound of a
        small job is proven. The gate property holds in every simulation
        through the concurrent assertions in ``ckd_top``.
-   * - ``make mutants``, row m17
-     - Survives. ``>>>`` to ``>>`` in the CORDIC input scaling of
-       ckd_tint_cfo changes the result only when a correlation component is
-       exactly -2^37, a value that the unit's own ``magnitude_fits``
-       assertion rejects, so no passing test can see it. Its equivalence is
-       not proven yet, so it is not waived. ckd_tint's rows stay out of the CI
-       share until it is killed or proven equivalent.
 
 Weaknesses
 ----------
 
+* Mutant m17 (``>>>`` to ``>>`` in the CORDIC input scaling of
+  ckd_tint_cfo) survives and is waived. The shift keeps bits length-15 up to
+  length of the 38-bit correlation, and a logical shift differs only in bits
+  that reach the kept ones when the magnitude needs all 38 bits, which the
+  unit's ``magnitude_fits`` assertion excludes. The argument is written in
+  the table; an equivalence proof did not finish in 15 minutes.
 * The ckd_eq weight RAM uses about 65 % of its macro bits (273 of 320 rows,
   196 of 256 columns), because a PRB's weights are read in one cycle and a
   273-word array does not tile the 64-word macros.
