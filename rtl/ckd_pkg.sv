@@ -57,6 +57,72 @@ package ckd_pkg;
   localparam int unsigned RecordBits = RecordBytes * 8;
   localparam int unsigned RecordBeats = RecordBytes / BeatBytes;
 
+  // RAM macros of the platform, words x bits; a zero depth ends a table
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+  } ram_macro_t;
+
+  localparam int unsigned RamMacroSlots = 9;
+  localparam int unsigned RamFlopBits = 4096;
+
+  typedef ram_macro_t ram_macro_table_t[RamMacroSlots];
+
+  localparam ram_macro_table_t RamSpMacros = '{
+      '{depth: 64, width: 21},
+      '{depth: 64, width: 25},
+      '{depth: 64, width: 28},
+      '{depth: 64, width: 256},
+      '{depth: 128, width: 64},
+      '{depth: 256, width: 32},
+      '{depth: 256, width: 34},
+      '{depth: 256, width: 256},
+      '{depth: 2048, width: 39}
+  };
+
+  localparam ram_macro_table_t Ram1r1wMacros = '{
+      '{depth: 32, width: 46},
+      '{depth: 64, width: 64},
+      '{depth: 128, width: 64},
+      '{depth: 0, width: 0},
+      '{depth: 0, width: 0},
+      '{depth: 0, width: 0},
+      '{depth: 0, width: 0},
+      '{depth: 0, width: 0},
+      '{depth: 0, width: 0}
+  };
+
+  // Each macro is charged RamFlopBits on top of its own bits, so fewer and
+  // larger macros win over many small ones of equal waste.
+  function automatic int unsigned ram_macro_choice(ram_macro_table_t macros, int unsigned words,
+                                                   int unsigned width);
+    int unsigned best_kind;
+    longint unsigned best_cost;
+    best_kind = 0;
+    best_cost = '1;
+    for (int unsigned kind = 0; kind < RamMacroSlots; kind++) begin
+      longint unsigned depth;
+      longint unsigned bits;
+      longint unsigned tiles;
+      longint unsigned cost;
+      depth = 64'(macros[kind].depth);
+      bits  = 64'(macros[kind].width);
+      if (depth != 0) begin
+        tiles = ((64'(words) + depth - 1) / depth) * ((64'(width) + bits - 1) / bits);
+        cost  = tiles * (depth * bits + 64'(RamFlopBits));
+        if (cost < best_cost) begin
+          best_cost = cost;
+          best_kind = kind;
+        end
+      end
+    end
+    return best_kind;
+  endfunction
+
+  // Units without a RAM still lint this package, and slang reports a package
+  // function that is never called, so it is called once here.
+  localparam int unsigned RamSpLargestKind = ram_macro_choice(RamSpMacros, 2048, 39);
+
   typedef logic [63:0] addr_t;
   typedef logic [PrbWidth-1:0] prb_t;
   typedef logic [ScWidth-1:0] sc_t;

@@ -1,6 +1,9 @@
-module ckd_ram_1r1w #(
+module ckd_ram_1r1w
+  import ckd_pkg::*;
+#(
     parameter int unsigned Words = 256,
-    parameter int unsigned Width = 32
+    parameter int unsigned Width = 32,
+    parameter int unsigned FlopBits = RamFlopBits
 ) (
     input  logic                     clk_i,
     input  logic                     wr_en_i,
@@ -12,47 +15,6 @@ module ckd_ram_1r1w #(
 );
 
   localparam int unsigned AddrWidth = $clog2(Words);
-  localparam int unsigned FlopBits = 4096;
-  localparam int unsigned MacroKinds = 3;
-
-  // fakeregfile macros of the platform
-  function automatic int unsigned macro_depth(int unsigned kind);
-    case (kind)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned kind);
-    case (kind)
-      0: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  // same choice rule as ckd_ram_sp
-  function automatic int unsigned best_macro(int unsigned words, int unsigned width);
-    int unsigned best_kind;
-    longint unsigned best_cost;
-    best_kind = 0;
-    best_cost = '1;
-    for (int unsigned kind = 0; kind < MacroKinds; kind++) begin
-      longint unsigned depth;
-      longint unsigned bits;
-      longint unsigned tiles;
-      longint unsigned cost;
-      depth = 64'(macro_depth(kind));
-      bits  = 64'(macro_width(kind));
-      tiles = ((64'(words) + depth - 1) / depth) * ((64'(width) + bits - 1) / bits);
-      cost  = tiles * (depth * bits + 64'(FlopBits));
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best_kind = kind;
-      end
-    end
-    return best_kind;
-  endfunction
 
   if (Words < 2) begin : g_words_check
     $error("ckd_ram_1r1w needs at least two words");
@@ -76,20 +38,14 @@ module ckd_ram_1r1w #(
 
   end else begin : g_macro
 
-    localparam int unsigned Kind = best_macro(Words, Width);
-    localparam int unsigned MacroDepth = macro_depth(Kind);
-    localparam int unsigned MacroWidth = macro_width(Kind);
+    localparam int unsigned Kind = ram_macro_choice(Ram1r1wMacros, Words, Width);
+    localparam int unsigned MacroDepth = Ram1r1wMacros[Kind].depth;
+    localparam int unsigned MacroWidth = Ram1r1wMacros[Kind].width;
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-    localparam int unsigned TilesDeep = (Words >= MacroDepth) ? Words / MacroDepth : 1;
-    localparam int unsigned TilesWide = (Width >= MacroWidth) ? Width / MacroWidth : 1;
-    localparam int unsigned MainWords = (Words >= MacroDepth) ? TilesDeep * MacroDepth : Words;
-    localparam int unsigned MainWidth = (Width >= MacroWidth) ? TilesWide * MacroWidth : Width;
+    localparam int unsigned TilesDeep = (Words + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned TilesWide = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned RowWidth = TilesWide * MacroWidth;
-    localparam int unsigned TailWords = Words - MainWords;
-    localparam int unsigned TailWidth = Width - MainWidth;
 
-    logic wr_in_main;
-    logic rd_in_main;
     logic [AddrWidth-1:0] wr_tile_index;
     logic [AddrWidth-1:0] rd_tile_index;
     logic [MacroAddrWidth-1:0] wr_macro_addr;
@@ -98,16 +54,11 @@ module ckd_ram_1r1w #(
     logic [TilesDeep-1:0] wr_select;
     logic [TilesDeep-1:0] rd_select;
     logic [TilesDeep-1:0] read_tile_q;
-    logic read_tail_q;
     logic [RowWidth-1:0] row_rdata[TilesDeep];
-    // padding bits of a partly used macro row are never read
+    // padding bits of the last macro column are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [RowWidth-1:0] main_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [MainWidth-1:0] tail_rdata;
-
-    assign wr_in_main = (TailWords == 0) || (wr_addr_i < AddrWidth'(MainWords));
-    assign rd_in_main = (TailWords == 0) || (rd_addr_i < AddrWidth'(MainWords));
 
     if (AddrWidth >= MacroAddrWidth) begin : g_macro_addr
       assign wr_macro_addr = wr_addr_i[MacroAddrWidth-1:0];
@@ -117,10 +68,10 @@ module ckd_ram_1r1w #(
       assign rd_macro_addr = {{(MacroAddrWidth - AddrWidth) {1'b0}}, rd_addr_i};
     end
 
-    if (RowWidth > MainWidth) begin : g_wdata_pad
-      assign macro_wdata = {{(RowWidth - MainWidth) {1'b0}}, wr_data_i[MainWidth-1:0]};
+    if (RowWidth > Width) begin : g_wdata_pad
+      assign macro_wdata = {{(RowWidth - Width) {1'b0}}, wr_data_i};
     end else begin : g_wdata
-      assign macro_wdata = wr_data_i[MainWidth-1:0];
+      assign macro_wdata = wr_data_i;
     end
 
     if (AddrWidth > MacroAddrWidth) begin : g_tile_index
@@ -135,14 +86,13 @@ module ckd_ram_1r1w #(
     for (genvar row = 0; row < TilesDeep; row++) begin : g_select
       localparam logic [AddrWidth-1:0] Row = AddrWidth'(unsigned'(row));
 
-      assign wr_select[row] = wr_en_i && wr_in_main && (wr_tile_index == Row);
-      assign rd_select[row] = rd_en_i && rd_in_main && (rd_tile_index == Row);
+      assign wr_select[row] = wr_en_i && (wr_tile_index == Row);
+      assign rd_select[row] = rd_en_i && (rd_tile_index == Row);
     end
 
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
         read_tile_q <= rd_select;
-        read_tail_q <= !rd_in_main;
       end
     end
 
@@ -204,50 +154,7 @@ module ckd_ram_1r1w #(
       end
     end
 
-    // leftover rows
-    if (TailWords > 0) begin : g_depth_tail
-      localparam int unsigned SubWords = (TailWords < 2) ? 2 : TailWords;
-      localparam int unsigned SubAddrWidth = $clog2(SubWords);
-
-      logic [SubAddrWidth-1:0] tail_wr_addr;
-      logic [SubAddrWidth-1:0] tail_rd_addr;
-
-      assign tail_wr_addr = SubAddrWidth'(wr_addr_i - AddrWidth'(MainWords));
-      assign tail_rd_addr = SubAddrWidth'(rd_addr_i - AddrWidth'(MainWords));
-
-      ckd_ram_1r1w #(
-          .Words(SubWords),
-          .Width(MainWidth)
-      ) u_tail (
-          .clk_i    (clk_i),
-          .wr_en_i  (wr_en_i && !wr_in_main),
-          .wr_addr_i(tail_wr_addr),
-          .wr_data_i(wr_data_i[MainWidth-1:0]),
-          .rd_en_i  (rd_en_i && !rd_in_main),
-          .rd_addr_i(tail_rd_addr),
-          .rd_data_o(tail_rdata)
-      );
-    end else begin : g_no_depth_tail
-      assign tail_rdata = '0;
-    end
-
-    assign rd_data_o[MainWidth-1:0] = read_tail_q ? tail_rdata : main_rdata[MainWidth-1:0];
-
-    // leftover columns
-    if (TailWidth > 0) begin : g_width_tail
-      ckd_ram_1r1w #(
-          .Words(Words),
-          .Width(TailWidth)
-      ) u_tail (
-          .clk_i    (clk_i),
-          .wr_en_i  (wr_en_i),
-          .wr_addr_i(wr_addr_i),
-          .wr_data_i(wr_data_i[Width-1:MainWidth]),
-          .rd_en_i  (rd_en_i),
-          .rd_addr_i(rd_addr_i),
-          .rd_data_o(rd_data_o[Width-1:MainWidth])
-      );
-    end
+    assign rd_data_o = main_rdata[Width-1:0];
 
   end
 

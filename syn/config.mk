@@ -20,7 +20,9 @@ export VERILOG_DEFINES = -D SYNTHESIS
 export SDC_FILE = $(CKD_SYN_DIR)/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# Booth encoding halves the partial products of every multiplier, and the
+# multipliers hold most of the datapath cells.
+export SYNTH_ARGS = -noabc -booth
 # Flat synthesis lets abc work across module boundaries. Flops and macros
 # keep their instance path, which is enough to sort paths by unit.
 export SYNTH_HIERARCHICAL = 0

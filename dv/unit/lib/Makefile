@@ -7,8 +7,9 @@ SLANG     ?= slang
 SEED      ?= 20261220
 
 LEAVES    := $(basename $(shell cat $(ROOT)/rtl/ckd_lib.f))
-LIB_F     := -F $(ROOT)/rtl/ckd_lib.f -F $(ROOT)/dv/macros/macros.f
-LIB_SRC   := $(addprefix $(ROOT)/rtl/,$(shell cat $(ROOT)/rtl/ckd_lib.f)) \
+# the RAM wrappers take their macro tables from ckd_pkg
+LIB_F     := $(ROOT)/rtl/ckd_pkg.sv -F $(ROOT)/rtl/ckd_lib.f -F $(ROOT)/dv/macros/macros.f
+LIB_SRC   := $(ROOT)/rtl/ckd_pkg.sv $(addprefix $(ROOT)/rtl/,$(shell cat $(ROOT)/rtl/ckd_lib.f)) \
              $(addprefix $(ROOT)/dv/macros/,$(shell cat $(ROOT)/dv/macros/macros.f))
 BENCHES   := lib
 
@@ -28,8 +29,12 @@ CPP_OPT   := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 #     Verilator counts as a synchronous use of the asynchronous reset.
 #   unused-def: every run reads the whole file list, including macro models
 #     and leaves that the chosen top does not instantiate.
-VERILATOR_LINT := --lint-only -Wall -Wno-SYNCASYNCNET
-SLANG_LINT     := -Weverything -Wno-unused-def -Werror
+#   unused-package-parameter, -typedef, -subroutine: the RAM wrappers read
+#     only the macro tables and their choice function
+#     from ckd_pkg (UNUSEDPARAM of Verilator is waived in dv/lint/verilator.vlt).
+VERILATOR_LINT := --lint-only -Wall -Wno-SYNCASYNCNET $(ROOT)/dv/lint/verilator.vlt
+SLANG_LINT     := -Weverything -Wno-unused-def -Wno-unused-package-parameter \
+                  -Wno-unused-package-typedef -Wno-unused-package-subroutine -Werror
 
 .PHONY: test lint vectors clean
 

@@ -2,7 +2,7 @@ module tb_lib;
 
   localparam int unsigned ArithCases = 11;
   localparam int unsigned StreamCases = 7;
-  localparam int unsigned RamCases = 10;
+  localparam int unsigned RamCases = 13;
   localparam int unsigned ClockCases = 2;
   localparam int unsigned Cases = ArithCases + StreamCases + RamCases + ClockCases;
 

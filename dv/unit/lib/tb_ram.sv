@@ -1,5 +1,5 @@
 module tb_ram #(
-    parameter int unsigned Cases = 10
+    parameter int unsigned Cases = 13
 ) (
     input  logic                    clk_i,
     output logic        [Cases-1:0] done_o,
@@ -8,7 +8,7 @@ module tb_ram #(
 
 
 
-  // flops, then sizes that map onto macros with leftover rows and columns
+  // flops, then sizes that leave part of the last macro row or column unused
   tb_ram_case #(
       .Words(64),
       .Width(32),
@@ -111,6 +111,38 @@ module tb_ram #(
       .clk_i   (clk_i),
       .done_o  (done_o[9]),
       .errors_o(errors_o[9])
+  );
+
+  tb_ram_case #(
+      .Words(546),
+      .Width(256),
+      .Name ("ram_sp_546x256")
+  ) u_sp_546x256 (
+      .clk_i   (clk_i),
+      .done_o  (done_o[10]),
+      .errors_o(errors_o[10])
+  );
+
+  tb_ram_case #(
+      .Words(1092),
+      .Width(512),
+      .Name ("ram_sp_1092x512")
+  ) u_sp_1092x512 (
+      .clk_i   (clk_i),
+      .done_o  (done_o[11]),
+      .errors_o(errors_o[11])
+  );
+
+  tb_ram_case #(
+      .Words   (8),
+      .Width   (128),
+      .TwoPort (1'b1),
+      .FlopBits(0),
+      .Name    ("ram_1r1w_8x128_macro")
+  ) u_1r1w_8x128 (
+      .clk_i   (clk_i),
+      .done_o  (done_o[12]),
+      .errors_o(errors_o[12])
   );
 
 endmodule

@@ -2,6 +2,7 @@ module tb_ram_case #(
     parameter int unsigned Words = 256,
     parameter int unsigned Width = 32,
     parameter bit TwoPort = 1'b0,
+    parameter int unsigned FlopBits = 4096,
     parameter string Name = "ram"
 ) (
     input  logic        clk_i,
@@ -47,8 +48,9 @@ module tb_ram_case #(
 
   if (TwoPort) begin : g_1r1w
     ckd_ram_1r1w #(
-        .Words(Words),
-        .Width(Width)
+        .Words   (Words),
+        .Width   (Width),
+        .FlopBits(FlopBits)
     ) u_dut (
         .clk_i    (clk_i),
         .wr_en_i  (req && we),
@@ -61,8 +63,9 @@ module tb_ram_case #(
     assign rd_addr = read_addr;
   end else begin : g_sp
     ckd_ram_sp #(
-        .Words(Words),
-        .Width(Width)
+        .Words   (Words),
+        .Width   (Width),
+        .FlopBits(FlopBits)
     ) u_dut (
         .clk_i  (clk_i),
         .req_i  (req),
