@@ -98,8 +98,10 @@ register and its skid register both load only on a transfer.
 Memory mapping
 --------------
 
-An array of up to 4,096 bits is built from flops. A larger array is tiled onto
-the platform macros, which are used as black boxes in synthesis.
+An array of up to ``FlopBits`` bits (4,096 unless the instance sets it) is
+built from flops. A larger array is tiled onto the platform macros, which are
+used as black boxes in synthesis. An array that is read one word per access
+can set ``FlopBits`` to 0, so it takes a macro even when it is small.
 
 .. list-table::
    :header-rows: 1
@@ -117,45 +119,61 @@ the platform macros, which are used as black boxes in synthesis.
      - ``rclk``, ``wclk``, ``ren_in``, ``wen_in``, ``raddr_in``, ``waddr_in``,
        ``wdata_in``, ``wmask_in`` (all ones), ``rdata_out``
 
-The macro is chosen once per array. For each macro the wrapper counts the
-tiles of a tiling that rounds both dimensions up, and charges each tile its
-own bits plus 4,096. The macro with the lowest charge is used, so a few large
-macros win over many small ones of equal waste. Whole rows and columns of that
-macro are then placed. A shallower or narrower array than the macro uses one
-partly filled macro. Rows left below the last whole tile and columns left
-beside it form two smaller arrays, each of which is again a wrapper instance
-and follows the same rule, so a small leftover becomes flops.
+The macro tables (``RamSpMacros``, ``Ram1r1wMacros``) and the choice rule
+(``ram_macro_choice``) are in ``ckd_pkg``, and both wrappers call the same
+function. An array of W words of B bits placed on a macro of D words of M bits
+takes ceil(W / D) rows and ceil(B / M) columns of that macro, so every bit
+lives in a macro and no flops are added beside them. The rule charges each
+macro its own bits plus 4,096 and takes the macro with the lowest total, so a
+few large macros win over many small ones of equal waste. The words past W in
+the last row and the bits past B in the last column are never used. A unit
+that shapes its words so that W and B fill whole macros wastes nothing, for
+example a 273 × 512 array kept as 546 words of 256 bits.
 
-Only the tile row that holds the address is enabled on an access. The wrapper
-registers which tile row was read and selects its output, and the leftover
-arrays hold their own outputs. The wrapper relies on the macro output changing
+Only the macro row that holds the address is enabled on an access, and no
+macro is enabled on a cycle without an access. The wrapper registers which
+row was read and selects its output. It relies on the macro output changing
 only on a read and holding through writes and idle cycles. The simulation
-models in ``dv/macros`` behave that way, and the fakeregfile model returns the
-old contents when a word is read and written in one cycle.
-
-The benches and the elaboration check give these mappings:
+models in ``dv/macros`` behave that way, and the fakeregfile model returns
+the old contents when a word is read and written in one cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 45 25
 
    * - Array (words × bits)
-     - Mapping
+     - Macros
+     - Bits used
    * - ckd_ram_sp 100×100
-     - one 128×64, leftover 100×36 in flops
+     - 1 row × 2 columns of 128×64
+     - 61 %
    * - ckd_ram_sp 273×512
-     - eight 64×256, leftover 17×512 on two 64×256
+     - 5 × 2 of 64×256
+     - 85 %
+   * - ckd_ram_sp 546×256
+     - 9 × 1 of 64×256
+     - 95 %
+   * - ckd_ram_sp 1092×512
+     - 5 × 2 of 256×256
+     - 85 %
    * - ckd_ram_sp 3240×36
-     - one 2048×39, leftover 1192×36 on one 2048×39
+     - 2 × 1 of 2048×39
+     - 73 %
    * - ckd_ram_sp 16×2048
-     - eight 64×256, each with 16 of its 64 words used
+     - 1 × 8 of 64×256
+     - 25 %
    * - ckd_ram_sp 1000×16
-     - three 256×32, leftover 232×16 in flops
+     - 4 × 1 of 256×32
+     - 49 %
    * - ckd_ram_1r1w 300×100
-     - two 128×64, leftover 44×64 in flops, leftover 300×36 on two 128×64
-       and 44×36 in flops
+     - 3 × 2 of 128×64
+     - 61 %
    * - ckd_ram_1r1w 40×256
-     - four 64×64
+     - 1 × 4 of 64×64
+     - 62 %
+   * - ckd_ram_1r1w 8×128, ``FlopBits`` 0
+     - 1 × 2 of 64×64
+     - 12 %
 
 Every fakeregfile size tiles, so ``ckd_ram_1r1w`` never falls back to two
 single-port banks.
@@ -202,15 +220,16 @@ operators. The benches drive ``en_i`` and ``valid_i`` at random and reset
        mid-traffic, occupancy against ``in_ready_o`` and ``count_o``, the full
        state reached, ready low in reset and in the cycle after it, and at
        least 996 transfers in 1,000 full-rate cycles for a depth of 2 or more
-   * - ram_sp and ram_1r1w, ten sizes
+   * - ram_sp and ram_1r1w, thirteen sizes
      - random reads and writes against an array in the testbench, read data
        checked every cycle until the next read, same-address read and write
-       on the 1R1W port
+       on the 1R1W port; the sizes include partly used last rows and columns
+       and a small array forced onto a macro
    * - clk_gate, rst_sync
      - one full pulse per enabled edge with the enable also moving while the
        clock is high, asynchronous assertion and release after 2 and 3 edges
 
 ``make -C dv/unit/lib lint`` runs Verilator ``-Wall`` and slang
 ``-Weverything`` with every leaf as top and once more on ``lint_leaves``,
-which instantiates the larger parameter sets. Two warnings are waived in that
-Makefile, each with its reason.
+which instantiates the larger parameter sets. Every waiver in that Makefile
+carries its reason.
