@@ -28,7 +28,9 @@ module ckd_tint
   localparam int unsigned NumLayers = Cfg.NumLayers;
   localparam int unsigned NumAntennas = Cfg.NumAntennas;
   localparam int unsigned Prbs = Cfg.MaxPrbs;
-  localparam int unsigned AntennasPerBeat = (NumAntennas > 1) ? 2 : 1;
+  // One antenna per beat sweeps a PRB in four cycles per position, which keeps
+  // up with one channel transfer per 12 cycles for up to three positions.
+  localparam int unsigned AntennasPerBeat = 1;
   localparam int unsigned Beats = NumAntennas / AntennasPerBeat;
   localparam int unsigned BeatWidth = (Beats > 1) ? $clog2(Beats) : 1;
   localparam int unsigned ChanWords = Prbs * MaxPositions;
