@@ -33,6 +33,7 @@ module ckd_cov
   localparam int unsigned Values = MaxAntennas + 2 * Pairs;
   localparam int unsigned SumWidth = 36;
   localparam int unsigned WordBits = Values * SumWidth;
+  localparam int unsigned WideBits = 512;
   localparam int unsigned ProductWidth = 27;
   localparam int unsigned SquareWidth = 31;
   localparam int unsigned PowerWidth = 32;
@@ -336,16 +337,36 @@ module ckd_cov
     end
   end
 
+  logic [WordBits-1:0] ram_wdata_bits;
+  logic [WordBits-1:0] ram_rdata_bits;
+
+  assign ram_wdata_bits = ram_wdata;
+  assign ram_rdata = ram_rdata_bits;
+
+  // A word of 576 bits is split into 512 and 64 bits, which fill two 256-bit
+  // macro columns and one 64-bit column with no bits left over.
   ckd_ram_sp #(
       .Words(Groups),
-      .Width(WordBits)
+      .Width(WideBits)
   ) u_cov_ram (
       .clk_i  (clk_i),
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .wdata_i(ram_wdata_bits[WideBits-1:0]),
+      .rdata_o(ram_rdata_bits[WideBits-1:0])
+  );
+
+  ckd_ram_sp #(
+      .Words(Groups),
+      .Width(WordBits - WideBits)
+  ) u_cov_ram_narrow (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata_bits[WordBits-1:WideBits]),
+      .rdata_o(ram_rdata_bits[WordBits-1:WideBits])
   );
 
   // earlier sum of the run's group
