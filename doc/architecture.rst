@@ -154,8 +154,10 @@ Every link between units is a valid/ready stream whose payload is a struct
 from ``ckd_pkg``. Payloads carry in-band tags (pass, DMRS position or data
 symbol, first and last of a symbol, of a pass and of the job), so units
 sequence themselves from the data. ckd_cmd commands only ckd_dma, ckd_dmrs and
-the clock gates. The decoded job is one registered struct that ckd_cmd
-broadcasts and holds while the job runs.
+the clock gates. The decoded job is one struct that ckd_cmd broadcasts and
+holds while the job runs. Its fields copied from the descriptor are read
+straight from the descriptor register, which is held until the job completes,
+and only the fields that the decoder computes are stored a second time.
 
 .. list-table::
    :header-rows: 1
@@ -263,7 +265,10 @@ Memories
 
 ASAP7 offers single-port SRAM macros and small 1R1W register files. A buffer
 that is read and written in the same cycle is built from two banks or from
-double-width words. Arrays of 4,096 bits or less are flops. Every RAM is
+double-width words. Arrays of 4,096 bits or less are flops, except an array
+that is read one word per access and is smaller as a macro. Every RAM fills
+whole macros, with no rows or columns of flops beside them, and units shape
+their words to waste little of the last macro row and column. Every RAM is
 selected only on the cycles that access it, and no RAM word is read in a job
 before that job has written it.
 
@@ -288,9 +293,12 @@ before that job has written it.
    * - channel RAM
      - ckd_tint
      - 273 × 4 × 512 bits
+   * - FIR column store
+     - ckd_fint
+     - 4 antennas × 8 columns × 128 bits
    * - covariance RAM
      - ckd_cov
-     - 273 groups × 16 sums × 36 bits
+     - 273 groups × 16 sums × 36 bits, kept as 512 and 64 bits
    * - weight RAM
      - ckd_eq
      - 2 × 273 × about 700 bits

@@ -61,6 +61,16 @@ Weaknesses
   a bound fitted to the reference's results over 60 seeds, not derived.
 * ckd_fint holds the LS stream for up to 13 cycles at the end of each position
   in pass 2 to flush the filter, about 50 cycles per four-position job.
+* ckd_tint sweeps a PRB in four cycles per position, so a four-position job
+  ends its CFO sweep about 4 cycles per PRB (about 1,100 cycles at 273 PRBs)
+  after the last channel transfer. Jobs of up to three positions are not
+  delayed.
+* The weight RAM of ckd_eq (eight arrays of 273 × 196 bits) uses 65 % of the
+  bits of the forty 64 × 256 macros it is tiled onto, because its words are
+  not yet shaped to whole macros.
+* The FIR coefficient banks of ckd_cmd (3,584 bits) and the pilot window of
+  ckd_fint (3,584 bits) stay flops. The bank reaches ckd_fint as part of the
+  job struct, and the window is read in full every cycle.
 * Internal stream readies of ckd_dmrs and ckd_dma can be high while the block
   is in reset. No port of the block accepts a transfer then.
 * The ckd_dmrs jump proof checks offsets below 64 by bounded model checking
