@@ -235,53 +235,63 @@ module ckd_cmd_decode
     error_flags[ErrLlrAlign] = llr_misaligned;
   end
 
+  // Fields copied from the descriptor. The descriptor and its ring index are held until
+  // the job completes, so the decoder and the sequencer store only the fields they compute.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic job_t copy_fields(job_t job, desc_t desc, ring_index_t ring_index);
+    job_t copy;
+    copy = job;
+    copy.tag = desc.tag;
+    copy.ring_index = ring_index;
+    copy.slot_seq = desc.slot_seq;
+    copy.end_of_slot = desc.end_of_slot;
+    copy.irq = desc.irq;
+    copy.slot_number = desc.slot_number;
+    copy.carrier_start = desc.carrier_start;
+    copy.prb_start = desc.prb_start;
+    copy.prb_count = desc.prb_count;
+    copy.symbol_start = desc.symbol_start;
+    copy.symbol_count = desc.symbol_count;
+    copy.mapping_type_b = desc.mapping_type_b;
+    copy.dmrs_type2 = desc.dmrs_type2;
+    copy.double_symbol = desc.double_symbol;
+    copy.cdm_scramble_en = desc.cdm_scramble_en;
+    copy.cdm_no_data = desc.cdm_no_data;
+    copy.dmrs_scale = desc.dmrs_scale;
+    copy.num_layers = desc.num_layers;
+    copy.num_antennas = desc.num_antennas;
+    copy.dfts = desc.dfts;
+    copy.cov_group_log2 = desc.cov_group_log2;
+    copy.diag_load = desc.diag_load;
+    copy.fir_bank = desc.fir_bank;
+    copy.grid_base = desc.grid_base;
+    copy.symbol_stride = desc.symbol_stride;
+    copy.seq_base = desc.seq_base;
+    copy.seq_stride = desc.seq_stride;
+    copy.llr_base = desc.llr_base;
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      copy.layer[layer].stream = desc.layer[layer].stream;
+      copy.layer[layer].qm = desc.layer[layer].qm;
+      copy.layer[layer].cdm_group = desc.layer[layer].cdm_group;
+      copy.layer[layer].delta = desc.layer[layer].delta;
+      copy.layer[layer].wf_neg = desc.layer[layer].wf_neg;
+      copy.layer[layer].wt_neg = desc.layer[layer].wt_neg;
+      copy.layer[layer].nscid = desc.layer[layer].nscid;
+      copy.layer[layer].nid0 = desc.layer[layer].nid0;
+      copy.layer[layer].nid1 = desc.layer[layer].nid1;
+    end
+    return copy;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // field copy and positions
   job_t job_next_s1;
 
   always_comb begin
-    job_next_s1 = '0;
-    job_next_s1.tag = desc_i.tag;
-    job_next_s1.ring_index = ring_index_i;
-    job_next_s1.slot_seq = desc_i.slot_seq;
-    job_next_s1.end_of_slot = desc_i.end_of_slot;
-    job_next_s1.irq = desc_i.irq;
-    job_next_s1.slot_number = desc_i.slot_number;
-    job_next_s1.carrier_start = desc_i.carrier_start;
-    job_next_s1.prb_start = desc_i.prb_start;
-    job_next_s1.prb_count = desc_i.prb_count;
-    job_next_s1.symbol_start = desc_i.symbol_start;
-    job_next_s1.symbol_count = desc_i.symbol_count;
-    job_next_s1.mapping_type_b = desc_i.mapping_type_b;
-    job_next_s1.dmrs_type2 = desc_i.dmrs_type2;
-    job_next_s1.double_symbol = desc_i.double_symbol;
-    job_next_s1.cdm_scramble_en = desc_i.cdm_scramble_en;
-    job_next_s1.cdm_no_data = desc_i.cdm_no_data;
-    job_next_s1.dmrs_scale = desc_i.dmrs_scale;
-    job_next_s1.num_layers = desc_i.num_layers;
-    job_next_s1.num_antennas = desc_i.num_antennas;
+    job_next_s1 = copy_fields('0, desc_i, ring_index_i);
     job_next_s1.layer_enable = layer_enable;
     job_next_s1.antenna_enable = antenna_enable;
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      job_next_s1.layer[layer].stream = desc_i.layer[layer].stream;
-      job_next_s1.layer[layer].qm = desc_i.layer[layer].qm;
-      job_next_s1.layer[layer].cdm_group = desc_i.layer[layer].cdm_group;
-      job_next_s1.layer[layer].delta = desc_i.layer[layer].delta;
-      job_next_s1.layer[layer].wf_neg = desc_i.layer[layer].wf_neg;
-      job_next_s1.layer[layer].wt_neg = desc_i.layer[layer].wt_neg;
-      job_next_s1.layer[layer].nscid = desc_i.layer[layer].nscid;
-      job_next_s1.layer[layer].nid0 = desc_i.layer[layer].nid0;
-      job_next_s1.layer[layer].nid1 = desc_i.layer[layer].nid1;
-    end
     job_next_s1.stream_enable = stream_enable;
-    job_next_s1.dfts = desc_i.dfts;
-    job_next_s1.cov_group_log2 = desc_i.cov_group_log2;
-    job_next_s1.diag_load = desc_i.diag_load;
-    job_next_s1.fir_bank = desc_i.fir_bank;
-    job_next_s1.grid_base = desc_i.grid_base;
-    job_next_s1.symbol_stride = desc_i.symbol_stride;
-    job_next_s1.seq_base = desc_i.seq_base;
-    job_next_s1.seq_stride = desc_i.seq_stride;
-    job_next_s1.llr_base = desc_i.llr_base;
 
     // positions only when the symbol and dmrs rules pass
     job_next_s1.num_positions = positions_ok ? table_count : '0;
@@ -488,6 +498,7 @@ module ckd_cmd_decode
   end
 
   job_t job_next_s3;
+  job_t job_q;
 
   always_comb begin
     job_next_s3 = job_s2;
@@ -506,10 +517,12 @@ module ckd_cmd_decode
 
   always_ff @(posedge clk_i) begin
     if (valid_s2) begin
-      job_o   <= job_next_s3;
+      job_q   <= job_next_s3;
       error_o <= error_s2;
     end
   end
+
+  assign job_o = copy_fields(job_q, desc_i, ring_index_i);
 
 `ifndef SYNTHESIS
   if (BytesWidth > StreamBytesWidth) begin : g_bytes_width_check

@@ -175,7 +175,13 @@ module ckd_cmd_regs
   logic  [                   1:0] b_resp_q;
   logic                           write_fire;
 
-  assign write_fire = aw_held_q && w_held_q && (!b_valid_q || lite_req_i.b_ready);
+  logic                           read_fire;
+  logic                           read_pending_q;
+
+  // A write waits while a read is taken or pending, so a read accepted in the
+  // cycle a write would execute still returns the old value.
+  assign write_fire = aw_held_q && w_held_q && (!b_valid_q || lite_req_i.b_ready) && !read_fire
+      && !read_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -402,15 +408,28 @@ module ckd_cmd_regs
   logic                           r_valid_q;
   word_t                          r_data_q;
   logic  [                   1:0] r_resp_q;
-  logic                           read_fire;
   logic  [RegAddrWidth-1:WordLsb] read_offset;
   kind_e                          read_kind;
   word_t                          read_data;
   logic                           read_mapped;
 
-  assign read_fire   = lite_req_i.ar_valid && lite_rsp_o.ar_ready;
-  assign read_offset = lite_req_i.ar.addr[RegAddrWidth-1:WordLsb];
-  assign read_kind   = offset_kind(read_offset);
+  assign read_fire = lite_req_i.ar_valid && lite_rsp_o.ar_ready;
+  assign read_kind = offset_kind(read_offset);
+
+  // read address register, so the read mux starts from a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= read_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_fire) begin
+      read_offset <= lite_req_i.ar.addr[RegAddrWidth-1:WordLsb];
+    end
+  end
 
   always_comb begin
     logic [CoefBankBits-1:0] bank;
@@ -464,7 +483,7 @@ module ckd_cmd_regs
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
       r_resp_q  <= RespOkay;
-    end else if (read_fire) begin
+    end else if (read_pending_q) begin
       r_valid_q <= 1'b1;
       r_resp_q  <= read_mapped ? RespOkay : RespSlvErr;
     end else if (lite_req_i.r_ready) begin
@@ -473,7 +492,7 @@ module ckd_cmd_regs
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_fire) begin
+    if (read_pending_q) begin
       r_data_q <= read_data;
     end
   end
@@ -484,7 +503,7 @@ module ckd_cmd_regs
     lite_rsp_o.w_ready  = active_q && !w_held_q;
     lite_rsp_o.b_valid  = b_valid_q;
     lite_rsp_o.b_resp   = b_resp_q;
-    lite_rsp_o.ar_ready = active_q && !r_valid_q;
+    lite_rsp_o.ar_ready = active_q && !r_valid_q && !read_pending_q;
     lite_rsp_o.r_valid  = r_valid_q;
     lite_rsp_o.r_data   = r_data_q;
     lite_rsp_o.r_resp   = r_resp_q;

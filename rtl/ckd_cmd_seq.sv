@@ -113,7 +113,11 @@ module ckd_cmd_seq
   logic [1:0] drain_count_q;
   desc_t desc_q;
   ring_index_t index_q;
+  // only the fields that the decoder computes are read from the stored job
+  /* verilator lint_off UNUSEDSIGNAL */
   job_t job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  job_t job_view;
   error_e error_q;
   report_t report_q;
   logic [TimeWidth-1:0] elapsed_q;
@@ -200,7 +204,7 @@ module ckd_cmd_seq
 
   always_comb begin
     for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
-      data_mask[symbol] = job_q.symbol_map[symbol].data;
+      data_mask[symbol] = job_view.symbol_map[symbol].data;
     end
   end
 
@@ -211,10 +215,10 @@ module ckd_cmd_seq
     gather_cmd_t command;
     command = '0;
     command.pass = pass;
-    command.symbol = job_q.position_symbol[position];
-    command.pair = job_q.double_symbol;
+    command.symbol = job_view.position_symbol[position];
+    command.pair = job_view.double_symbol;
     command.position = position;
-    command.last_of_pass = (3'(position) + 3'd1 >= job_q.num_positions);
+    command.last_of_pass = (3'(position) + 3'd1 >= job_view.num_positions);
     command.last_of_job = (pass == PassEst2) && command.last_of_pass && !has_data;
     return command;
   endfunction
@@ -247,7 +251,7 @@ module ckd_cmd_seq
   logic issuing;
 
   assign issuing = (state_q == SeqRun);
-  assign pilot_last = (3'(pilot_index_q) + 3'd1 >= job_q.num_positions);
+  assign pilot_last = (3'(pilot_index_q) + 3'd1 >= job_view.num_positions);
   assign gather_load = issuing && !gather_done_q && (!gather_valid_q || gather_ready_i);
   assign pilot_load = issuing && !pilot_done_q && (!pilot_valid_q || pilot_cmd_ready_i);
 
@@ -256,7 +260,7 @@ module ckd_cmd_seq
       gather_next = '0;
       gather_next.pass = PassData;
       gather_next.symbol = data_symbol;
-      gather_next.position = job_q.symbol_map[data_symbol].position;
+      gather_next.position = job_view.symbol_map[data_symbol].position;
       gather_next.last_of_pass = data_last;
       gather_next.last_of_job = data_last;
     end else begin
@@ -493,10 +497,10 @@ module ckd_cmd_seq
         elapsed_q[JobCyclesWidth-1:0];
     if (status == StatusOk) begin
       for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
-        record.llr_bytes[stream] = 32'(job_q.stream_bytes[stream]);
+        record.llr_bytes[stream] = 32'(job_view.stream_bytes[stream]);
       end
       for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-        if (job_q.layer_enable[layer]) begin
+        if (job_view.layer_enable[layer]) begin
           record.report.layer[layer] = report_q.layer[layer];
         end
       end
@@ -529,14 +533,29 @@ module ckd_cmd_seq
   assign job_late_o = active_q && (committed_q || commit_now || invalid_q);
   assign idle_o = (state_q == SeqIdle);
 
+  // The decoder reads copied fields straight from the held descriptor, so only the
+  // fields it computes are taken from the stored job.
+  always_comb begin
+    job_view = decode_job_i;
+    job_view.layer_enable = job_q.layer_enable;
+    job_view.antenna_enable = job_q.antenna_enable;
+    job_view.stream_enable = job_q.stream_enable;
+    job_view.stream_bytes = job_q.stream_bytes;
+    job_view.num_positions = job_q.num_positions;
+    job_view.position_symbol = job_q.position_symbol;
+    job_view.position_time2 = job_q.position_time2;
+    job_view.cfo_scale = job_q.cfo_scale;
+    job_view.symbol_map = job_q.symbol_map;
+  end
+
   // decoded job with the coefficients of its bank
   always_comb begin
-    job_o = job_q;
-    job_o.fir_coef = coef_i[job_q.fir_bank];
+    job_o = job_view;
+    job_o.fir_coef = coef_i[job_view.fir_bank];
   end
 
   assign coef_lock_o = active_q;
-  assign coef_lock_bank_o = job_q.fir_bank;
+  assign coef_lock_bank_o = job_view.fir_bank;
 
   assign flush_o = (state_q == SeqFlush);
   assign dma_abort_o = (state_q == SeqDrain) || (state_q == SeqFlush);
@@ -556,7 +575,7 @@ module ckd_cmd_seq
   logic dmrs_window;
 
   assign pilots_pending = !pilot_done_q || pilot_valid_q;
-  assign dmrs_window = (state_q == SeqFlush) || (run_window && (job_q.dfts || pilots_pending));
+  assign dmrs_window = (state_q == SeqFlush) || (run_window && (job_view.dfts || pilots_pending));
 
   // phases of the running job, marked from the streams that end them: the last channel
   // estimate ends estimation, the last segment header ends the solves, and the first data
@@ -613,7 +632,7 @@ module ckd_cmd_seq
     clk_en_o[UnitCov] = solve_window || !unit_idle_i[UnitCov];
     clk_en_o[UnitWgt] = weight_window || !unit_idle_i[UnitWgt];
     clk_en_o[UnitEq] = eq_window || !unit_idle_i[UnitEq];
-    clk_en_o[UnitTdec] = (job_q.dfts && llr_window) || !unit_idle_i[UnitTdec];
+    clk_en_o[UnitTdec] = (job_view.dfts && llr_window) || !unit_idle_i[UnitTdec];
     clk_en_o[UnitLlr] = llr_window || !unit_idle_i[UnitLlr];
   end
 

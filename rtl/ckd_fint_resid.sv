@@ -249,9 +249,11 @@ module ckd_fint_resid
   for (genvar a = 0; a < NumAntennas; a++) begin : g_store
     logic [SliceWidth-1:0] word;
 
+    // read one word per access, so a macro is smaller than flops and a read mux
     ckd_ram_1r1w #(
-        .Words(Slots),
-        .Width(SliceWidth)
+        .Words   (Slots),
+        .Width   (SliceWidth),
+        .FlopBits(0)
     ) u_store (
         .clk_i    (clk_i),
         .wr_en_i  (column_write_i[a]),

@@ -1024,11 +1024,11 @@ module tb_ckd_cmd;
     @(posedge clk);
     aw_valid <= 1'b0;
     w_valid  <= 1'b0;
-    // the write executes the cycle after AW and W are taken; the read is accepted in that cycle
+    // the read is accepted in the cycle after AW and W are taken, where the write could execute
     ar_valid <= 1'b1;
     ar_addr  <= RegSlotReady;
     @(posedge clk);
-    `CHECK(u_dut.u_regs.write_fire, "write not executing in the expected cycle")
+    `CHECK(u_dut.u_regs.read_fire, "read not accepted in the expected cycle")
     ar_valid <= 1'b0;
     r_ready  <= 1'b1;
     b_ready  <= 1'b1;

@@ -383,8 +383,14 @@ module tb_ckd_cmd_decode;
     pending.push_back(vector);
   endtask
 
+  // The decoder passes copied fields straight from its descriptor input, which
+  // ckd_cmd holds until the job completes, so a descriptor is held here until
+  // its job has come out and been checked.
   task automatic drive(input vector_t vector);
-    @(negedge clk);
+    do begin
+      @(negedge clk);
+      valid_in = 1'b0;
+    end while (pending.size() != 0);
     drive_now(vector);
   endtask
 
@@ -392,8 +398,10 @@ module tb_ckd_cmd_decode;
     repeat (cycles) begin
       @(negedge clk);
       valid_in = 1'b0;
-      desc_in = random_desc();
-      ring_index_in = ring_index_t'($urandom());
+      if (pending.size() == 0) begin
+        desc_in = random_desc();
+        ring_index_in = ring_index_t'($urandom());
+      end
     end
   endtask
 
@@ -415,8 +423,8 @@ module tb_ckd_cmd_decode;
     rst_n = 1'b1;
 
     for (int unsigned index = 0; index < total; index++) begin
-      // reset with descriptors in flight; those are lost, and the first
-      // descriptor after it enters in the first cycle out of reset
+      // reset with a descriptor in flight; it is lost and enters again in the
+      // first cycle out of reset
       if (index == reset_at) begin
         drive(vectors[index]);
         void'(pending.pop_back());
@@ -437,7 +445,7 @@ module tb_ckd_cmd_decode;
       end else begin
         drive(vectors[index]);
       end
-      // bursts of back-to-back descriptors with gaps between them
+      // descriptors one at a time, some with gaps between them
       if ($urandom_range(3) == 0) idle($urandom_range(MaxGap, 1));
     end
     idle(u_dut.DecodeLatency + 2);
@@ -446,7 +454,7 @@ module tb_ckd_cmd_decode;
       errors++;
       $display("%0d descriptors never came out", pending.size());
     end
-    if (lost == 0 || checked != total - lost) begin
+    if (checked != total - lost) begin
       errors++;
       $display("checked %0d of %0d vectors, %0d lost in reset", checked, total, lost);
     end
