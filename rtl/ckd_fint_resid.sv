@@ -41,6 +41,7 @@ module ckd_fint_resid
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned RotateWidth = 16;
   localparam int unsigned RotateShift = 15;
+  localparam int unsigned OutStages = 5;
   // floor(k / 12) as (k * 5462) >> 16 and floor(k / 6) as (k * 10923) >> 16, exact below 4096
   localparam int unsigned DivShift = 16;
   localparam int unsigned DivWidth = ScWidth + 14;
@@ -203,7 +204,7 @@ module ckd_fint_resid
   logic [ColumnWidth-1:0] read_floor_q;
   logic advance;
   logic pop;
-  logic [3:0] out_valid_q;
+  logic [OutStages-1:0] out_valid_q;
 
   assign advance = !resid_est_valid_o || resid_est_ready_i;
   assign head_ready = advance && head_valid && (head.column < written_q);
@@ -242,9 +243,10 @@ module ckd_fint_resid
   assign floor_o = floor_q;
 
   // column store, one bank per antenna
-  resid_t [3:0] out_re_q;
-  logic [SlotWidth-1:0] slot1_q;
+  resid_t [  OutStages-1:0] out_re_q;
+  logic   [  SlotWidth-1:0] slot1_q;
   slice_t [NumAntennas-1:0] column;
+  slice_t [NumAntennas-1:0] column_q;
 
   for (genvar a = 0; a < NumAntennas; a++) begin : g_store
     logic [SliceWidth-1:0] word;
@@ -265,6 +267,13 @@ module ckd_fint_resid
     );
 
     assign column[a] = slice_t'(word);
+
+    // register file output registered before the rotation
+    always_ff @(posedge clk_i) begin
+      if (advance && out_valid_q[1] && antenna_en_i[a]) begin
+        column_q[a] <= column[a];
+      end
+    end
   end
 
   // output pipeline
@@ -274,7 +283,7 @@ module ckd_fint_resid
     end else if (flush_i) begin
       out_valid_q <= '0;
     end else if (advance) begin
-      out_valid_q <= {out_valid_q[2:0], pop};
+      out_valid_q <= {out_valid_q[OutStages-2:0], pop};
     end
   end
 
@@ -285,7 +294,7 @@ module ckd_fint_resid
         slot1_q <= head.column[SlotWidth-1:0];
         read_floor_q <= head.column - ColumnWidth'(head.offset);
       end
-      for (int unsigned stage = 1; stage < 4; stage++) begin
+      for (int unsigned stage = 1; stage < OutStages; stage++) begin
         if (out_valid_q[stage-1]) begin
           out_re_q[stage] <= out_re_q[stage-1];
         end
@@ -301,6 +310,9 @@ module ckd_fint_resid
     logic [RotateWidth-1:0] cosine;
     logic [RotateWidth-1:0] sine;
 
+    logic [RotateWidth-1:0] cosine_q;
+    logic [RotateWidth-1:0] sine_q;
+
     ckd_sincos u_sincos (
         .clk_i  (clk_i),
         .en_i   (advance && layer_en_i[l] && (pop || out_valid_q[0])),
@@ -308,6 +320,14 @@ module ckd_fint_resid
         .cos_o  (cosine),
         .sin_o  (sine)
     );
+
+    // the rotation waits one stage for the registered column
+    always_ff @(posedge clk_i) begin
+      if (advance && layer_en_i[l] && out_valid_q[1]) begin
+        cosine_q <= cosine;
+        sine_q   <= sine;
+      end
+    end
 
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       ckd_cmul #(
@@ -317,20 +337,20 @@ module ckd_fint_resid
           .Shift   (RotateShift)
       ) u_rotate (
           .clk_i (clk_i),
-          .en_i  (advance && lane_en[l][a] && (out_valid_q[1] || out_valid_q[2])),
+          .en_i  (advance && lane_en[l][a] && (out_valid_q[2] || out_valid_q[3])),
           .conj_i(1'b0),
-          .a_i   (column[a][l]),
-          .b_i   ({sine, cosine}),
+          .a_i   (column_q[a][l]),
+          .b_i   ({sine_q, cosine_q}),
           .p_o   (restored[l][a])
       );
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && out_valid_q[2]) begin
+    if (advance && out_valid_q[3]) begin
       for (int unsigned l = 0; l < NumLayers; l++) begin
         for (int unsigned a = 0; a < NumAntennas; a++) begin
-          mask_q[l][a] <= lane_en[l][a] && out_re_q[2].pilot[l].present;
+          mask_q[l][a] <= lane_en[l][a] && out_re_q[3].pilot[l].present;
         end
       end
     end
@@ -339,7 +359,7 @@ module ckd_fint_resid
   // estimates of layers without a pilot at the RE are zero
   always_comb begin
     resid_est_o = '0;
-    resid_est_o.re = out_re_q[3];
+    resid_est_o.re = out_re_q[OutStages-1];
     for (int unsigned l = 0; l < NumLayers; l++) begin
       for (int unsigned a = 0; a < NumAntennas; a++) begin
         if (mask_q[l][a]) begin
@@ -349,7 +369,7 @@ module ckd_fint_resid
     end
   end
 
-  assign resid_est_valid_o = out_valid_q[3];
+  assign resid_est_valid_o = out_valid_q[OutStages-1];
 
   assign idle_o = !(|in_valid_q) && (fifo_count == '0) && !(|out_valid_q);
 
