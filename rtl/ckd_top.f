@@ -35,8 +35,7 @@ ckd_wgt_seq.sv
 ckd_wgt_build.sv
 ckd_wgt_pivot.sv
 ckd_wgt_update.sv
-ckd_wgt_forward.sv
-ckd_wgt_back.sv
+ckd_wgt_subst.sv
 ckd_wgt_mean.sv
 ckd_wgt_out.sv
 ckd_wgt.sv

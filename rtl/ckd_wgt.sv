@@ -28,7 +28,7 @@ module ckd_wgt
 );
 
   localparam int unsigned InFlight = 4;
-  localparam int unsigned Stages = 11;
+  localparam int unsigned Stages = 10;
   localparam int unsigned TagCountWidth = unsigned'($clog2(InFlight + 1));
 
   if (Cfg.NumAntennas > MaxAntennas || Cfg.NumLayers > MaxLayers) begin : g_size_check
@@ -49,7 +49,7 @@ module ckd_wgt
   logic [MaxLayers-1:0][47:0] rsrp_q;
   logic [MaxLayers-1:0][31:0] cfo_sum_q;
 
-  // stage chain: build, pivot 0, update 0, ..., pivot 3, forward, back, out
+  // stage chain: build, pivot 0, update 0, ..., pivot 3, substitutions, out
   logic [Stages-1:0] stage_valid;
   logic [Stages-1:0] stage_ready;
   logic [Stages-1:0] stage_busy;
@@ -167,7 +167,7 @@ module ckd_wgt
     end
   end
 
-  ckd_wgt_forward u_forward (
+  ckd_wgt_subst u_subst (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
@@ -181,28 +181,14 @@ module ckd_wgt
       .busy_o     (stage_busy[8])
   );
 
-  ckd_wgt_back u_back (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .job_i      (job_i),
-      .in_valid_i (stage_valid[8]),
-      .in_ready_o (stage_ready[9]),
-      .in_i       (stage_data[8]),
-      .out_valid_o(stage_valid[9]),
-      .out_ready_i(stage_ready[10]),
-      .out_o      (stage_data[9]),
-      .busy_o     (stage_busy[9])
-  );
-
   ckd_wgt_out u_out (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
       .job_i          (job_i),
-      .in_valid_i     (stage_valid[9]),
-      .in_ready_o     (stage_ready[10]),
-      .in_i           (stage_data[9]),
+      .in_valid_i     (stage_valid[8]),
+      .in_ready_o     (stage_ready[9]),
+      .in_i           (stage_data[8]),
       .slope_i        (slope_q),
       .rsrp_i         (rsrp_q),
       .cfo_sum_i      (cfo_sum_q),
@@ -210,11 +196,11 @@ module ckd_wgt
       .weights_ready_i(weights_ready_i),
       .weights_o      (weights_o),
       .bank_busy_i    (bank_busy_i),
-      .busy_o         (stage_busy[10])
+      .busy_o         (stage_busy[9])
   );
 
-  assign stage_valid[10] = 1'b0;
-  assign stage_data[10] = '0;
+  assign stage_valid[9] = 1'b0;
+  assign stage_data[9] = '0;
   assign stage_ready[0] = build_ready;
 
   assign idle_o = seq_idle && !tag_valid && (stage_busy == '0);

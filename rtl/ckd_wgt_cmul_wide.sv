@@ -1,12 +1,13 @@
 module ckd_wgt_cmul_wide #(
     parameter int unsigned AWidth = 24,
-    parameter int unsigned BWidth = 32,
-    parameter bit Conj = 1'b0
+    parameter int unsigned BWidth = 32
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          flush_i,
     input  logic                          valid_i,
+    input  logic                          enable_i,
+    input  logic                          conj_i,
     input  logic signed [     AWidth-1:0] a_re_i,
     input  logic signed [     AWidth-1:0] a_im_i,
     input  logic signed [     BWidth-1:0] b_re_i,
@@ -24,6 +25,11 @@ module ckd_wgt_cmul_wide #(
   logic signed [ProductWidth-1:0] re_im;
   logic [MulLatency-1:0] valid_q;
   logic product_valid;
+  logic [MulLatency-1:0] conj_q;
+  logic signed [ProductWidth-1:0] re_re_masked;
+  logic signed [ProductWidth-1:0] im_im_masked;
+  logic signed [ProductWidth-1:0] im_re_masked;
+  logic signed [ProductWidth-1:0] re_im_masked;
   logic signed [ProductWidth:0] re_q;
   logic signed [ProductWidth:0] im_q;
 
@@ -91,20 +97,39 @@ module ckd_wgt_cmul_wide #(
 
   assign product_valid = valid_q[MulLatency-1];
 
+  // the conjugate select travels with the products
+  always_ff @(posedge clk_i) begin
+    conj_q <= {conj_q[MulLatency-2:0], conj_i};
+  end
+
+  // products of a disabled lane are cut before the sum
+  assign re_re_masked = enable_i ? re_re : '0;
+  assign im_im_masked = enable_i ? im_im : '0;
+  assign im_re_masked = enable_i ? im_re : '0;
+  assign re_im_masked = enable_i ? re_im : '0;
+
   // complex sum, one stage after the products
   always_ff @(posedge clk_i) begin
     if (product_valid) begin
-      if (Conj) begin
-        re_q <= (ProductWidth + 1)'(re_re) + (ProductWidth + 1)'(im_im);
-        im_q <= (ProductWidth + 1)'(im_re) - (ProductWidth + 1)'(re_im);
+      if (conj_q[MulLatency-1]) begin
+        re_q <= (ProductWidth + 1)'(re_re_masked) + (ProductWidth + 1)'(im_im_masked);
+        im_q <= (ProductWidth + 1)'(im_re_masked) - (ProductWidth + 1)'(re_im_masked);
       end else begin
-        re_q <= (ProductWidth + 1)'(re_re) - (ProductWidth + 1)'(im_im);
-        im_q <= (ProductWidth + 1)'(im_re) + (ProductWidth + 1)'(re_im);
+        re_q <= (ProductWidth + 1)'(re_re_masked) - (ProductWidth + 1)'(im_im_masked);
+        im_q <= (ProductWidth + 1)'(im_re_masked) + (ProductWidth + 1)'(re_im_masked);
       end
     end
   end
 
   assign re_o = re_q;
   assign im_o = im_q;
+
+`ifndef SYNTHESIS
+  disabled_lane_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !enable_i |-> re_re_masked == '0 && im_im_masked == '0 && im_re_masked == '0 &&
+                  re_im_masked == '0)
+  else $error("ckd_wgt_cmul_wide: a disabled lane reached the sum");
+`endif
 
 endmodule

@@ -165,13 +165,14 @@ module ckd_wgt_update
 
   ckd_wgt_cmul_wide #(
       .AWidth(LWidth),
-      .BWidth(DiagWidth),
-      .Conj  (1'b1)
+      .BWidth(DiagWidth)
   ) u_schur (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(flush_i),
-      .valid_i(schur_issue),
+      .valid_i (schur_issue),
+      .enable_i(1'b1),
+      .conj_i  (1'b1),
       .a_re_i (lq_issue.re),
       .a_im_i (lq_issue.im),
       .b_re_i (s_issue.re),
