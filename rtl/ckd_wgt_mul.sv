@@ -11,43 +11,43 @@ module ckd_wgt_mul #(
     output logic signed [AWidth+BWidth-1:0] p_o
 );
 
-  localparam int unsigned LimbWidth = 16;
+  localparam int unsigned MaxLimbWidth = 16;
   localparam int unsigned ALimbs =
-      (AWidth > LimbWidth + 1) ? (AWidth + LimbWidth - 2) / LimbWidth : 1;
+      (AWidth > MaxLimbWidth + 1) ? (AWidth + MaxLimbWidth - 2) / MaxLimbWidth : 1;
   localparam int unsigned BLimbs =
-      (BWidth > LimbWidth + 1) ? (BWidth + LimbWidth - 2) / LimbWidth : 1;
+      (BWidth > MaxLimbWidth + 1) ? (BWidth + MaxLimbWidth - 2) / MaxLimbWidth : 1;
+  localparam int unsigned ALimbWidth = (AWidth - 1 + ALimbs - 1) / ALimbs;
+  localparam int unsigned BLimbWidth = (BWidth - 1 + BLimbs - 1) / BLimbs;
   localparam int unsigned ProductWidth = AWidth + BWidth;
-  localparam int unsigned PartialWidth = 2 * (LimbWidth + 1);
-  localparam int unsigned RowWidth = PartialWidth + LimbWidth * (BLimbs - 1) + 1;
+  localparam int unsigned PartialWidth = ALimbWidth + BLimbWidth + 2;
+  localparam int unsigned RowWidth = PartialWidth + BLimbWidth * (BLimbs - 1) + 1;
+  localparam int unsigned SumWidth = RowWidth + ALimbWidth * (ALimbs - 1) + 1;
   localparam int unsigned Stages = 2;
 
-  typedef logic signed [LimbWidth:0] limb_t;
+  typedef logic signed [ALimbWidth:0] a_limb_t;
+  typedef logic signed [BLimbWidth:0] b_limb_t;
 
-  limb_t [ALimbs-1:0] a_limb;
-  limb_t [BLimbs-1:0] b_limb;
+  a_limb_t [ALimbs-1:0] a_limb;
+  b_limb_t [BLimbs-1:0] b_limb;
   logic signed [PartialWidth-1:0] partial_q[ALimbs][BLimbs];
   logic signed [RowWidth-1:0] row_q[ALimbs];
   logic signed [ProductWidth-1:0] product_q;
   logic [Stages-1:0] valid_q;
 
-  // limbs: unsigned 16-bit below, signed at the top, each fits a 17x17 multiplier
+  // limbs of equal width, unsigned below and signed at the top, each at most 17 bits
   always_comb begin
-    logic signed [LimbWidth*ALimbs:0] a_wide;
-    logic signed [LimbWidth*BLimbs:0] b_wide;
-    a_wide = (LimbWidth * ALimbs + 1)'(a_i);
-    b_wide = (LimbWidth * BLimbs + 1)'(b_i);
     for (int unsigned i = 0; i < ALimbs; i++) begin
       if (i == ALimbs - 1) begin
-        a_limb[i] = limb_t'(a_wide >>> (LimbWidth * i));
+        a_limb[i] = a_limb_t'(a_i >>> (ALimbWidth * i));
       end else begin
-        a_limb[i] = {1'b0, a_wide[LimbWidth*i+:LimbWidth]};
+        a_limb[i] = {1'b0, a_i[ALimbWidth*i+:ALimbWidth]};
       end
     end
     for (int unsigned j = 0; j < BLimbs; j++) begin
       if (j == BLimbs - 1) begin
-        b_limb[j] = limb_t'(b_wide >>> (LimbWidth * j));
+        b_limb[j] = b_limb_t'(b_i >>> (BLimbWidth * j));
       end else begin
-        b_limb[j] = {1'b0, b_wide[LimbWidth*j+:LimbWidth]};
+        b_limb[j] = {1'b0, b_i[BLimbWidth*j+:BLimbWidth]};
       end
     end
   end
@@ -80,7 +80,7 @@ module ckd_wgt_mul #(
         logic signed [RowWidth-1:0] sum;
         sum = '0;
         for (int unsigned j = 0; j < BLimbs; j++) begin
-          sum = sum + (RowWidth'(partial_q[i][j]) <<< (LimbWidth * j));
+          sum = sum + (RowWidth'(partial_q[i][j]) <<< (BLimbWidth * j));
         end
         row_q[i] <= sum;
       end
@@ -90,10 +90,10 @@ module ckd_wgt_mul #(
   // product
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      logic signed [ProductWidth+LimbWidth-1:0] sum;
+      logic signed [SumWidth-1:0] sum;
       sum = '0;
       for (int unsigned i = 0; i < ALimbs; i++) begin
-        sum = sum + ((ProductWidth + LimbWidth)'(row_q[i]) <<< (LimbWidth * i));
+        sum = sum + (SumWidth'(row_q[i]) <<< (ALimbWidth * i));
       end
       product_q <= ProductWidth'(sum);
     end
