@@ -33,8 +33,8 @@ ckd_wgt_shift.sv
 ckd_wgt_ctrl.sv
 ckd_wgt_seq.sv
 ckd_wgt_build.sv
-ckd_wgt_pivot.sv
-ckd_wgt_update.sv
+ckd_wgt_ldl_pkg.sv
+ckd_wgt_ldl.sv
 ckd_wgt_subst.sv
 ckd_wgt_mean.sv
 ckd_wgt_out.sv

@@ -28,7 +28,8 @@ module ckd_wgt
 );
 
   localparam int unsigned InFlight = 4;
-  localparam int unsigned Stages = 10;
+  localparam int unsigned Stages = 4;
+  localparam int unsigned Hops = Stages - 1;
   localparam int unsigned TagCountWidth = unsigned'($clog2(InFlight + 1));
 
   if (Cfg.NumAntennas > MaxAntennas || Cfg.NumLayers > MaxLayers) begin : g_size_check
@@ -49,11 +50,11 @@ module ckd_wgt
   logic [MaxLayers-1:0][47:0] rsrp_q;
   logic [MaxLayers-1:0][31:0] cfo_sum_q;
 
-  // stage chain: build, pivot 0, update 0, ..., pivot 3, substitutions, out
-  logic [Stages-1:0] stage_valid;
-  logic [Stages-1:0] stage_ready;
+  // stage chain: build, ldl, substitutions, out; hop n leaves stage n
+  logic [Hops-1:0] hop_valid;
+  logic [Hops-1:0] hop_ready;
+  solve_t hop_data[Hops];
   logic [Stages-1:0] stage_busy;
-  solve_t stage_data[Stages];
 
   ckd_wgt_seq #(
       .Credits(InFlight)
@@ -123,62 +124,38 @@ module ckd_wgt
       .chan_i     (chan_rsp_i),
       .cov_i      (cov_rsp_i),
       .tag_i      (tag),
-      .out_valid_o(stage_valid[0]),
-      .out_ready_i(stage_ready[1]),
-      .out_o      (stage_data[0]),
+      .out_valid_o(hop_valid[0]),
+      .out_ready_i(hop_ready[0]),
+      .out_o      (hop_data[0]),
       .busy_o     (stage_busy[0])
   );
 
-  // ldl, one pivot and one schur update per stage
-  for (genvar k = 0; k < Size; k++) begin : g_ldl
-    localparam int unsigned PivotStage = 2 * k + 1;
-
-    ckd_wgt_pivot #(
-        .K(k)
-    ) u_pivot (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
-        .job_i      (job_i),
-        .in_valid_i (stage_valid[PivotStage-1]),
-        .in_ready_o (stage_ready[PivotStage]),
-        .in_i       (stage_data[PivotStage-1]),
-        .out_valid_o(stage_valid[PivotStage]),
-        .out_ready_i(stage_ready[PivotStage+1]),
-        .out_o      (stage_data[PivotStage]),
-        .busy_o     (stage_busy[PivotStage])
-    );
-
-    if (k < Size - 1) begin : g_update
-      ckd_wgt_update #(
-          .K(k)
-      ) u_update (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .flush_i    (flush_i),
-          .in_valid_i (stage_valid[PivotStage]),
-          .in_ready_o (stage_ready[PivotStage+1]),
-          .in_i       (stage_data[PivotStage]),
-          .out_valid_o(stage_valid[PivotStage+1]),
-          .out_ready_i(stage_ready[PivotStage+2]),
-          .out_o      (stage_data[PivotStage+1]),
-          .busy_o     (stage_busy[PivotStage+1])
-      );
-    end
-  end
+  ckd_wgt_ldl u_ldl (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .job_i      (job_i),
+      .in_valid_i (hop_valid[0]),
+      .in_ready_o (hop_ready[0]),
+      .in_i       (hop_data[0]),
+      .out_valid_o(hop_valid[1]),
+      .out_ready_i(hop_ready[1]),
+      .out_o      (hop_data[1]),
+      .busy_o     (stage_busy[1])
+  );
 
   ckd_wgt_subst u_subst (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
       .job_i      (job_i),
-      .in_valid_i (stage_valid[7]),
-      .in_ready_o (stage_ready[8]),
-      .in_i       (stage_data[7]),
-      .out_valid_o(stage_valid[8]),
-      .out_ready_i(stage_ready[9]),
-      .out_o      (stage_data[8]),
-      .busy_o     (stage_busy[8])
+      .in_valid_i (hop_valid[1]),
+      .in_ready_o (hop_ready[1]),
+      .in_i       (hop_data[1]),
+      .out_valid_o(hop_valid[2]),
+      .out_ready_i(hop_ready[2]),
+      .out_o      (hop_data[2]),
+      .busy_o     (stage_busy[2])
   );
 
   ckd_wgt_out u_out (
@@ -186,9 +163,9 @@ module ckd_wgt
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
       .job_i          (job_i),
-      .in_valid_i     (stage_valid[8]),
-      .in_ready_o     (stage_ready[9]),
-      .in_i           (stage_data[8]),
+      .in_valid_i     (hop_valid[2]),
+      .in_ready_o     (hop_ready[2]),
+      .in_i           (hop_data[2]),
       .slope_i        (slope_q),
       .rsrp_i         (rsrp_q),
       .cfo_sum_i      (cfo_sum_q),
@@ -196,12 +173,8 @@ module ckd_wgt
       .weights_ready_i(weights_ready_i),
       .weights_o      (weights_o),
       .bank_busy_i    (bank_busy_i),
-      .busy_o         (stage_busy[9])
+      .busy_o         (stage_busy[3])
   );
-
-  assign stage_valid[9] = 1'b0;
-  assign stage_data[9] = '0;
-  assign stage_ready[0] = build_ready;
 
   assign idle_o = seq_idle && !tag_valid && (stage_busy == '0);
 

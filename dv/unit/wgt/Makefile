@@ -8,8 +8,8 @@ JOBS    ?= 6
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_wgt_pkg.sv $(RTL)/ckd_lzc.sv $(RTL)/ckd_cmul.sv \
            $(RTL)/ckd_recip.sv $(RTL)/ckd_fifo.sv $(RTL)/ckd_wgt_mul.sv \
            $(RTL)/ckd_wgt_cmul_wide.sv $(RTL)/ckd_wgt_shift.sv $(RTL)/ckd_wgt_ctrl.sv \
-           $(RTL)/ckd_wgt_seq.sv $(RTL)/ckd_wgt_build.sv $(RTL)/ckd_wgt_pivot.sv \
-           $(RTL)/ckd_wgt_update.sv $(RTL)/ckd_wgt_subst.sv \
+           $(RTL)/ckd_wgt_seq.sv $(RTL)/ckd_wgt_build.sv $(RTL)/ckd_wgt_ldl_pkg.sv \
+           $(RTL)/ckd_wgt_ldl.sv $(RTL)/ckd_wgt_subst.sv \
            $(RTL)/ckd_wgt_mean.sv $(RTL)/ckd_wgt_out.sv $(RTL)/ckd_wgt.sv
 BENCH   := tb_ckd_wgt.sv
 BINARY  := $(BUILD)/obj_dir/Vtb_ckd_wgt

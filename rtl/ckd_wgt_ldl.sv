@@ -1,0 +1,492 @@
+module ckd_wgt_ldl
+  import ckd_pkg::*;
+  import ckd_wgt_pkg::*;
+  import ckd_wgt_ldl_pkg::*;
+(
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  logic   flush_i,
+    // only the fields of this stage are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_t   job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic   in_valid_i,
+    output logic   in_ready_o,
+    input  solve_t in_i,
+    output logic   out_valid_o,
+    input  logic   out_ready_i,
+    output solve_t out_o,
+    output logic   busy_o
+);
+
+  localparam int unsigned StepWidth = unsigned'($clog2(LdlSteps));
+  localparam int unsigned SlotWidth = unsigned'($clog2(LdlSlots));
+  localparam int unsigned PivotStages = 15;
+  localparam int unsigned AlignStage = 1;
+  localparam int unsigned SeedStage = 2;
+  localparam int unsigned RecipLatency = 5;
+  localparam int unsigned MulLatency = 3;
+  localparam int unsigned ErrorStage = SeedStage + RecipLatency;
+  localparam int unsigned ErrorDone = ErrorStage + MulLatency;
+  localparam int unsigned RefineStage = ErrorDone + 1;
+  localparam int unsigned RefineDone = RefineStage + MulLatency;
+  localparam int unsigned ResultStage = RefineDone + 1;
+  localparam int unsigned ColumnStages = MulLatency;
+  localparam int unsigned SchurStages = MulLatency + 2;
+  localparam int unsigned ErrorWidth = 48;
+  localparam int unsigned LzcWidth = unsigned'($clog2(DiagWidth + 1));
+  localparam int unsigned ColumnWidth = DiagWidth + RecipWidth + 1;
+  localparam int unsigned SchurWidth = LWidth + DiagWidth + 1;
+  localparam int unsigned RoundedWidth = SchurWidth - 6;
+
+  typedef struct packed {
+    logic valid;
+    logic [SlotWidth-1:0] slot;
+    logic [1:0] row;
+    logic [1:0] col;
+    logic [1:0] k;
+  } issued_t;
+
+  logic [StepWidth-1:0] step_q;
+  logic [SlotWidth-1:0] head_q;
+  logic [LdlSlots-1:0] full_q;
+  logic last_in_q;
+  logic [SlotWidth-1:0] oldest;
+  logic [SlotWidth-1:0] entering;
+  logic running;
+  logic frame_end;
+  logic wait_input;
+  logic frame_go;
+  logic advance;
+  solve_t slot_q[LdlSlots];
+
+  // frame control as in ckd_wgt_subst; the newest solve sits in slot head_q
+  // and a solve of age a in slot head_q - a
+  assign oldest = head_q + 1'b1;
+  assign entering = head_q + 1'b1;
+  assign running = full_q != '0;
+  assign frame_end = running && (step_q == StepWidth'(LdlSteps - 1));
+  assign wait_input = full_q[head_q] && !in_valid_i && !last_in_q;
+  assign frame_go = frame_end && !wait_input;
+  assign advance = !running || (frame_go && (!full_q[oldest] || out_ready_i));
+  assign in_ready_o = advance;
+  assign out_valid_o = full_q[oldest] && frame_go;
+  assign out_o = slot_q[oldest];
+  assign busy_o = running;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+      head_q <= '0;
+      full_q <= '0;
+      last_in_q <= 1'b0;
+    end else if (flush_i) begin
+      step_q <= '0;
+      head_q <= '0;
+      full_q <= '0;
+      last_in_q <= 1'b0;
+    end else if (advance) begin
+      step_q <= '0;
+      head_q <= entering;
+      full_q[entering] <= in_valid_i;
+      if (in_valid_i) begin
+        last_in_q <= in_i.tag.last_prb && in_i.tag.last_segment;
+      end
+    end else if (running && !frame_end) begin
+      step_q <= step_q + 1'b1;
+    end
+  end
+
+  // table lookup per unit; ops that touch an unused antenna are not issued
+  function automatic issued_t lookup(ldl_op_t op, logic [SlotWidth-1:0] head,
+                                     logic [LdlSlots-1:0] full, logic [MaxAntennas-1:0] antennas);
+    issued_t issued;
+    issued.slot = head - SlotWidth'(op.age);
+    issued.row = op.row;
+    issued.col = op.col;
+    issued.k = op.k;
+    issued.valid = op.valid && full[issued.slot] && antennas[op.row] && antennas[op.col] &&
+        antennas[op.k];
+    return issued;
+  endfunction
+
+  issued_t pivot_issue;
+  issued_t column_issue;
+  issued_t schur_issue;
+
+  assign pivot_issue  = lookup(PivotOps[step_q], head_q, full_q, job_i.antenna_enable);
+  assign column_issue = lookup(ColumnOps[step_q], head_q, full_q, job_i.antenna_enable);
+  assign schur_issue  = lookup(SchurOps[step_q], head_q, full_q, job_i.antenna_enable);
+
+  // pivot: b = bitlen(D), Dn = D << (31 - b), y = recip(Dn >> 15),
+  // e = 2^46 - Dn y, Y = usat(y 2^16 + rnd(y e, 30), 32)
+  issued_t [PivotStages-1:0] pivot_q;
+  logic [PivotStages-1:0][PivotExpWidth-1:0] pivot_b_q;
+  logic [PivotStages-1:0] pivot_zero_q;
+  logic [DiagWidth-1:0] pivot_diag_q;
+  logic [ErrorStage:SeedStage][DiagWidth-1:0] pivot_dn_q;
+  logic [ResultStage:ErrorStage+1][15:0] pivot_y_q;
+  logic signed [ErrorWidth-1:0] pivot_e_q;
+  logic signed [ErrorWidth+17:0] pivot_correction_q;
+  logic [DiagWidth-1:0] pivot_diag;
+  logic [LzcWidth-1:0] pivot_leading;
+  logic pivot_diag_zero;
+  logic recip_valid;
+  logic [15:0] recip_y;
+  logic signed [DiagWidth+17:0] product_error;
+  logic signed [ErrorWidth+16:0] product_refine;
+  logic signed [ErrorWidth+17:0] refined;
+
+  assign pivot_diag = slot_q[pivot_issue.slot].diag[pivot_issue.k];
+
+  ckd_lzc #(
+      .Width(DiagWidth)
+  ) u_pivot_lzc (
+      .value_i(pivot_diag),
+      .count_o(pivot_leading),
+      .zero_o (pivot_diag_zero)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pivot_q <= '0;
+    end else if (flush_i) begin
+      pivot_q <= '0;
+    end else begin
+      pivot_q <= {pivot_q[PivotStages-2:0], pivot_issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pivot_b_q <= {
+      pivot_b_q[PivotStages-2:0], PivotExpWidth'(DiagWidth) - PivotExpWidth'(pivot_leading)
+    };
+    pivot_zero_q <= {pivot_zero_q[PivotStages-2:0], pivot_diag[DiagWidth-1] || pivot_diag_zero};
+    pivot_diag_q <= pivot_diag;
+    pivot_dn_q <= {
+      pivot_dn_q[ErrorStage-1:SeedStage],
+      pivot_diag_q << (PivotExpWidth'(31) - pivot_b_q[AlignStage-1])
+    };
+    pivot_y_q <= {pivot_y_q[ResultStage-1:ErrorStage+1], recip_y};
+    pivot_e_q <= ErrorWidth'(((DiagWidth + 18)'(1) <<< 46) - product_error);
+    pivot_correction_q <= ((ErrorWidth + 18)'(product_refine) + (ErrorWidth + 18)'(1 << 29)) >>> 30;
+  end
+
+  ckd_recip u_recip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .valid_i(pivot_q[SeedStage-1].valid && !pivot_zero_q[SeedStage-1]),
+      .x_i    (pivot_dn_q[SeedStage][30:15]),
+      .valid_o(recip_valid),
+      .y_o    (recip_y)
+  );
+
+  ckd_wgt_mul #(
+      .AWidth(DiagWidth + 1),
+      .BWidth(17)
+  ) u_error (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .valid_i(pivot_q[ErrorStage-1].valid && !pivot_zero_q[ErrorStage-1]),
+      .a_i    ({1'b0, pivot_dn_q[ErrorStage]}),
+      .b_i    ({1'b0, recip_y}),
+      .p_o    (product_error)
+  );
+
+  ckd_wgt_mul #(
+      .AWidth(ErrorWidth),
+      .BWidth(17)
+  ) u_refine (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .valid_i(pivot_q[RefineStage-1].valid && !pivot_zero_q[RefineStage-1]),
+      .a_i    (pivot_e_q),
+      .b_i    ({1'b0, pivot_y_q[RefineStage]}),
+      .p_o    (product_refine)
+  );
+
+  assign refined = $signed(
+      {{(ErrorWidth - 14) {1'b0}}, pivot_y_q[ResultStage], 16'h0}
+  ) + pivot_correction_q;
+
+  // column of L: Lq_ik = sat(rnd(S_ik Y_k, s_k), 24)
+  // the unit reads only the fields it needs at each stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  issued_t [ColumnStages-1:0] column_q;
+  c32_t column_s;
+  logic [RecipWidth-1:0] column_y;
+  logic signed [ColumnWidth-1:0] column_re;
+  logic signed [ColumnWidth-1:0] column_im;
+  logic signed [LWidth-1:0] lq_re;
+  logic signed [LWidth-1:0] lq_im;
+  logic [PivotExpWidth-1:0] column_shift_amount;
+  issued_t column_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign column_s = slot_q[column_issue.slot].off[off_index(column_issue.row, column_issue.k)];
+  assign column_y = slot_q[column_issue.slot].y[column_issue.k];
+  assign column_done = column_q[MulLatency-1];
+  assign column_shift_amount = column_shift(slot_q[column_done.slot].b[column_done.k]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_q <= '0;
+    end else if (flush_i) begin
+      column_q <= '0;
+    end else begin
+      column_q <= {column_q[ColumnStages-2:0], column_issue};
+    end
+  end
+
+  ckd_wgt_mul #(
+      .AWidth(DiagWidth),
+      .BWidth(RecipWidth + 1)
+  ) u_column_re (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .valid_i(column_issue.valid),
+      .a_i    (column_s.re),
+      .b_i    ({1'b0, column_y}),
+      .p_o    (column_re)
+  );
+
+  ckd_wgt_mul #(
+      .AWidth(DiagWidth),
+      .BWidth(RecipWidth + 1)
+  ) u_column_im (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .valid_i(column_issue.valid),
+      .a_i    (column_s.im),
+      .b_i    ({1'b0, column_y}),
+      .p_o    (column_im)
+  );
+
+  ckd_wgt_shift #(
+      .InWidth   (ColumnWidth),
+      .OutWidth  (LWidth),
+      .ShiftWidth(PivotExpWidth + 1),
+      .MaxLeft   (0)
+  ) u_column_round_re (
+      .value_i(column_re),
+      .shift_i({1'b0, column_shift_amount}),
+      .value_o(lq_re)
+  );
+
+  ckd_wgt_shift #(
+      .InWidth   (ColumnWidth),
+      .OutWidth  (LWidth),
+      .ShiftWidth(PivotExpWidth + 1),
+      .MaxLeft   (0)
+  ) u_column_round_im (
+      .value_i(column_im),
+      .shift_i({1'b0, column_shift_amount}),
+      .value_o(lq_im)
+  );
+
+  // schur update: S_ij = sat(S_ij - rnd(Lq_ik conj(S_jk), f_k), 32)
+  issued_t [SchurStages-1:0] schur_q;
+  c24_t schur_l;
+  c32_t schur_s;
+  logic signed [SchurWidth-1:0] schur_re;
+  logic signed [SchurWidth-1:0] schur_im;
+  logic signed [RoundedWidth-1:0] rounded_re;
+  logic signed [RoundedWidth-1:0] rounded_im;
+  logic signed [RoundedWidth-1:0] rounded_re_q;
+  logic signed [RoundedWidth-1:0] rounded_im_q;
+  logic [PivotExpWidth-1:0] schur_shift_amount;
+  /* verilator lint_off UNUSEDSIGNAL */
+  issued_t schur_round;
+  issued_t schur_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign schur_l = slot_q[schur_issue.slot].lq[off_index(schur_issue.row, schur_issue.k)];
+  assign schur_s = slot_q[schur_issue.slot].off[off_index(schur_issue.col, schur_issue.k)];
+  assign schur_round = schur_q[MulLatency];
+  assign schur_done = schur_q[MulLatency+1];
+  assign schur_shift_amount = row_shift(slot_q[schur_round.slot].b[schur_round.k]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      schur_q <= '0;
+    end else if (flush_i) begin
+      schur_q <= '0;
+    end else begin
+      schur_q <= {schur_q[SchurStages-2:0], schur_issue};
+    end
+  end
+
+  ckd_wgt_cmul_wide #(
+      .AWidth(LWidth),
+      .BWidth(DiagWidth)
+  ) u_schur (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (flush_i),
+      .valid_i (schur_issue.valid),
+      .enable_i(1'b1),
+      .conj_i  (1'b1),
+      .a_re_i  (schur_l.re),
+      .a_im_i  (schur_l.im),
+      .b_re_i  (schur_s.re),
+      .b_im_i  (schur_s.im),
+      .re_o    (schur_re),
+      .im_o    (schur_im)
+  );
+
+  ckd_wgt_shift #(
+      .InWidth   (SchurWidth),
+      .OutWidth  (RoundedWidth),
+      .ShiftWidth(PivotExpWidth + 1),
+      .MaxLeft   (0)
+  ) u_schur_round_re (
+      .value_i(schur_re),
+      .shift_i({1'b0, schur_shift_amount}),
+      .value_o(rounded_re)
+  );
+
+  ckd_wgt_shift #(
+      .InWidth   (SchurWidth),
+      .OutWidth  (RoundedWidth),
+      .ShiftWidth(PivotExpWidth + 1),
+      .MaxLeft   (0)
+  ) u_schur_round_im (
+      .value_i(schur_im),
+      .shift_i({1'b0, schur_shift_amount}),
+      .value_o(rounded_im)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (schur_round.valid) begin
+      rounded_re_q <= rounded_re;
+      rounded_im_q <= rounded_im;
+    end
+  end
+
+  function automatic logic signed [DiagWidth-1:0] subtract_sat(
+      logic signed [DiagWidth-1:0] value, logic signed [RoundedWidth-1:0] amount);
+    logic signed [RoundedWidth:0] difference;
+    difference = (RoundedWidth + 1)'(value) - (RoundedWidth + 1)'(amount);
+    if (!difference[RoundedWidth] && (difference[RoundedWidth-1:DiagWidth-1] != '0)) begin
+      return DiagWidth'(32'h7fff_ffff);
+    end else if (difference[RoundedWidth] && (difference[RoundedWidth-1:DiagWidth-1] != '1)) begin
+      return DiagWidth'(32'h8000_0000);
+    end
+    return difference[DiagWidth-1:0];
+  endfunction
+
+  // slot storage: the entering solve, then the results of each unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  issued_t pivot_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pivot_done = pivot_q[ResultStage-1];
+
+  always_ff @(posedge clk_i) begin
+    if (advance && in_valid_i) begin
+      slot_q[entering] <= in_i;
+    end
+    if (pivot_done.valid) begin
+      if (pivot_zero_q[ResultStage-1]) begin
+        slot_q[pivot_done.slot].y[pivot_done.k] <= '0;
+        slot_q[pivot_done.slot].b[pivot_done.k] <= '0;
+      end else begin
+        if (refined[ErrorWidth+17]) begin
+          slot_q[pivot_done.slot].y[pivot_done.k] <= '0;
+        end else if (refined[ErrorWidth+16:RecipWidth] != '0) begin
+          slot_q[pivot_done.slot].y[pivot_done.k] <= '1;
+        end else begin
+          slot_q[pivot_done.slot].y[pivot_done.k] <= refined[RecipWidth-1:0];
+        end
+        slot_q[pivot_done.slot].b[pivot_done.k] <= pivot_b_q[ResultStage-1];
+      end
+    end
+    if (column_done.valid) begin
+      slot_q[column_done.slot].lq[off_index(column_done.row, column_done.k)].re <= lq_re;
+      slot_q[column_done.slot].lq[off_index(column_done.row, column_done.k)].im <= lq_im;
+    end
+    if (schur_done.valid) begin
+      if (schur_done.row == schur_done.col) begin
+        slot_q[schur_done.slot].diag[schur_done.row] <=
+            subtract_sat(slot_q[schur_done.slot].diag[schur_done.row], rounded_re_q);
+      end else begin
+        slot_q[schur_done.slot].off[off_index(
+            schur_done.row, schur_done.col
+        )].re <= subtract_sat(
+            slot_q[schur_done.slot].off[off_index(schur_done.row, schur_done.col)].re, rounded_re_q
+        );
+        slot_q[schur_done.slot].off[off_index(
+            schur_done.row, schur_done.col
+        )].im <= subtract_sat(
+            slot_q[schur_done.slot].off[off_index(schur_done.row, schur_done.col)].im, rounded_im_q
+        );
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic oldest_pending;
+
+  always_comb begin
+    oldest_pending = 1'b0;
+    for (int unsigned n = 0; n < PivotStages; n++) begin
+      oldest_pending |= pivot_q[n].valid && pivot_q[n].slot == oldest;
+    end
+    for (int unsigned n = 0; n < ColumnStages; n++) begin
+      oldest_pending |= column_q[n].valid && column_q[n].slot == oldest;
+    end
+    for (int unsigned n = 0; n < SchurStages; n++) begin
+      oldest_pending |= schur_q[n].valid && schur_q[n].slot == oldest;
+    end
+  end
+
+  seed_ready_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pivot_q[ErrorStage-1].valid && !pivot_zero_q[ErrorStage-1] |-> recip_valid)
+  else $error("ckd_wgt_ldl: reciprocal late");
+
+  mantissa_normalised :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pivot_q[SeedStage-1].valid && !pivot_zero_q[SeedStage-1] |->
+      pivot_dn_q[SeedStage][30] && !pivot_dn_q[SeedStage][31])
+  else $error("ckd_wgt_ldl: pivot mantissa not normalised");
+
+  error_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pivot_q[RefineStage-1].valid && !pivot_zero_q[RefineStage-1] |->
+      (pivot_e_q < (ErrorWidth'(1) <<< 40)) && (pivot_e_q > -(ErrorWidth'(1) <<< 40)))
+  else $error("ckd_wgt_ldl: newton error out of range");
+
+  unused_antenna_not_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pivot_issue.valid || column_issue.valid || schur_issue.valid) |->
+      (!pivot_issue.valid || job_i.antenna_enable[pivot_issue.k]) &&
+      (!column_issue.valid || job_i.antenna_enable[column_issue.row]) &&
+      (!schur_issue.valid || (job_i.antenna_enable[schur_issue.row] &&
+                              job_i.antenna_enable[schur_issue.col])))
+  else $error("ckd_wgt_ldl: op issued on an unused antenna");
+
+  no_issue_at_frame_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frame_end |-> !pivot_issue.valid && !column_issue.valid && !schur_issue.valid)
+  else $error("ckd_wgt_ldl: op issued on the waiting step");
+
+  oldest_done_when_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    out_valid_o |-> !oldest_pending)
+  else $error("ckd_wgt_ldl: solve handed on before its last op");
+
+  result_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_o
+  ))
+  else $error("ckd_wgt_ldl: result changed before it was taken");
+`endif
+
+endmodule
