@@ -31,6 +31,11 @@ module ckd_wgt
   localparam int unsigned Stages = 4;
   localparam int unsigned Hops = Stages - 1;
   localparam int unsigned TagCountWidth = unsigned'($clog2(InFlight + 1));
+  localparam int unsigned ChannelSolves = 16;
+  localparam int unsigned ChannelWords = ChannelSolves * MaxAntennas;
+  localparam int unsigned ChannelSolveWidth = unsigned'($clog2(ChannelSolves));
+  localparam int unsigned ChannelAddrWidth = unsigned'($clog2(ChannelWords));
+  localparam int unsigned ChannelWidth = $bits(cplx16_t) * MaxLayers;
 
   if (Cfg.NumAntennas > MaxAntennas || Cfg.NumLayers > MaxLayers) begin : g_size_check
     $error("ckd_wgt: the solve is built for at most four antennas and four layers");
@@ -55,6 +60,19 @@ module ckd_wgt
   logic [Hops-1:0] hop_ready;
   solve_t hop_data[Hops];
   logic [Stages-1:0] stage_busy;
+
+  // channel buffer: h of each solve from the build to the forward substitution
+  logic h_write;
+  logic [1:0] h_write_row;
+  cplx16_t [MaxLayers-1:0] h_write_data;
+  logic h_read;
+  logic [1:0] h_read_row;
+  logic [ChannelWidth-1:0] h_read_data;
+  logic [ChannelSolveWidth-1:0] h_write_solve_q;
+  logic [ChannelSolveWidth-1:0] h_read_solve_q;
+  logic [ChannelSolveWidth:0] h_count_q;
+  logic h_push;
+  logic h_pop;
 
   ckd_wgt_seq #(
       .Credits(InFlight)
@@ -127,6 +145,9 @@ module ckd_wgt
       .out_valid_o(hop_valid[0]),
       .out_ready_i(hop_ready[0]),
       .out_o      (hop_data[0]),
+      .h_valid_o  (h_write),
+      .h_row_o    (h_write_row),
+      .h_o        (h_write_data),
       .busy_o     (stage_busy[0])
   );
 
@@ -155,8 +176,48 @@ module ckd_wgt
       .out_valid_o(hop_valid[2]),
       .out_ready_i(hop_ready[2]),
       .out_o      (hop_data[2]),
+      .h_read_o   (h_read),
+      .h_row_o    (h_read_row),
+      .h_i        (h_read_data),
       .busy_o     (stage_busy[2])
   );
+
+  ckd_ram_1r1w #(
+      .Words(ChannelWords),
+      .Width(ChannelWidth)
+  ) u_channel (
+      .clk_i    (clk_i),
+      .wr_en_i  (h_write),
+      .wr_addr_i({h_write_solve_q, h_write_row}),
+      .wr_data_i(h_write_data),
+      .rd_en_i  (h_read),
+      .rd_addr_i({h_read_solve_q, h_read_row}),
+      .rd_data_o(h_read_data)
+  );
+
+  // a solve's h is pushed as the build hands it on and popped after its last row is read
+  assign h_push = hop_valid[0] && hop_ready[0];
+  assign h_pop  = h_read && (h_read_row == 2'(MaxAntennas - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      h_write_solve_q <= '0;
+      h_read_solve_q <= '0;
+      h_count_q <= '0;
+    end else if (flush_i) begin
+      h_write_solve_q <= '0;
+      h_read_solve_q <= '0;
+      h_count_q <= '0;
+    end else begin
+      if (h_push) begin
+        h_write_solve_q <= h_write_solve_q + 1'b1;
+      end
+      if (h_pop) begin
+        h_read_solve_q <= h_read_solve_q + 1'b1;
+      end
+      h_count_q <= h_count_q + (ChannelSolveWidth + 1)'(h_push) - (ChannelSolveWidth + 1)'(h_pop);
+    end
+  end
 
   ckd_wgt_out u_out (
       .clk_i          (clk_i),
@@ -179,6 +240,15 @@ module ckd_wgt
   assign idle_o = seq_idle && !tag_valid && (stage_busy == '0);
 
 `ifndef SYNTHESIS
+  channel_buffer_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    h_push |-> h_count_q < (ChannelSolveWidth + 1)'(ChannelSolves))
+  else $error("ckd_wgt: channel buffer overrun");
+
+  channel_read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) h_read |-> h_count_q != '0)
+  else $error("ckd_wgt: channel buffer read while empty");
+
   tag_never_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_push |-> tag_ready)
   else $error("ckd_wgt: request issued without room for its tag");

@@ -5,25 +5,28 @@ module ckd_wgt_build
     parameter type chan_rsp_t = ckd_pkg::chan_rsp_t,
     parameter type cov_rsp_t  = ckd_pkg::cov_rsp_t
 ) (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      flush_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      flush_i,
     // only the fields of this stage are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_t      job_i,
+    input  job_t                      job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      in_valid_i,
-    output logic      in_ready_o,
+    input  logic                      in_valid_i,
+    output logic                      in_ready_o,
     // slope, sums and first are taken in the unit top
     /* verilator lint_off UNUSEDSIGNAL */
-    input  chan_rsp_t chan_i,
+    input  chan_rsp_t                 chan_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  cov_rsp_t  cov_i,
-    input  tag_t      tag_i,
-    output logic      out_valid_o,
-    input  logic      out_ready_i,
-    output solve_t    out_o,
-    output logic      busy_o
+    input  cov_rsp_t                  cov_i,
+    input  tag_t                      tag_i,
+    output logic                      out_valid_o,
+    input  logic                      out_ready_i,
+    output solve_t                    out_o,
+    output logic                      h_valid_o,
+    output logic      [          1:0] h_row_o,
+    output cplx16_t   [MaxLayers-1:0] h_o,
+    output logic                      busy_o
 );
 
   localparam int unsigned Entries = Size + OffEntries;
@@ -35,6 +38,7 @@ module ckd_wgt_build
   localparam int unsigned ExpStep = MaxStep + 1;
   localparam int unsigned NormStep = ExpStep + 1;
   localparam int unsigned Steps = NormStep + 1;
+  localparam int unsigned StoreStep = ScaleStep + ScaleLatency + Size;
   localparam int unsigned StepWidth = unsigned'($clog2(Steps + 1));
   localparam int unsigned AWidth = 40;
   localparam int unsigned ProductWidth = 33;
@@ -363,12 +367,16 @@ module ckd_wgt_build
     end
   end
 
+  assign out_o = ctx_q;
+
+  // h goes to the channel buffer one antenna row per step, since only the
+  // forward substitution reads it
+  assign h_valid_o = run && (step >= StepWidth'(StoreStep)) && (step < StepWidth'(StoreStep + Size));
+  assign h_row_o = 2'(step - StepWidth'(StoreStep));
+
   always_comb begin
-    out_o = ctx_q;
-    for (int unsigned a = 0; a < MaxAntennas; a++) begin
-      for (int unsigned l = 0; l < MaxLayers; l++) begin
-        out_o.h[a][l] = h_q[l][a];
-      end
+    for (int unsigned l = 0; l < MaxLayers; l++) begin
+      h_o[l] = h_q[l][h_row_o];
     end
   end
 

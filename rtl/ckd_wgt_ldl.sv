@@ -12,7 +12,10 @@ module ckd_wgt_ldl
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic   in_valid_i,
     output logic   in_ready_o,
+    // only the matrix and the fields that pass through are taken
+    /* verilator lint_off UNUSEDSIGNAL */
     input  solve_t in_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic   out_valid_o,
     input  logic   out_ready_i,
     output solve_t out_o,
@@ -39,6 +42,13 @@ module ckd_wgt_ldl
   localparam int unsigned SchurWidth = LWidth + DiagWidth + 1;
   localparam int unsigned RoundedWidth = SchurWidth - 6;
 
+  // fields that only pass through
+  typedef struct packed {
+    tag_t tag;
+    phase16_t [MaxLayers-1:0] cfo;
+    logic signed [NormWidth-1:0] t;
+  } pass_t;
+
   typedef struct packed {
     logic valid;
     logic [SlotWidth-1:0] slot;
@@ -58,7 +68,12 @@ module ckd_wgt_ldl
   logic wait_input;
   logic frame_go;
   logic advance;
-  solve_t slot_q[LdlSlots];
+  pass_t pass_q[LdlSlots];
+  logic [Size-1:0][DiagWidth-1:0] diag_q[LdlSlots];
+  c32_t [OffEntries-1:0] off_q[LdlSlots];
+  c24_t [OffEntries-1:0] lq_q[LdlSlots];
+  logic [Size-1:0][RecipWidth-1:0] y_q[LdlSlots];
+  logic [Size-1:0][PivotExpWidth-1:0] b_q[LdlSlots];
 
   // frame control as in ckd_wgt_subst; the newest solve sits in slot head_q
   // and a solve of age a in slot head_q - a
@@ -71,7 +86,17 @@ module ckd_wgt_ldl
   assign advance = !running || (frame_go && (!full_q[oldest] || out_ready_i));
   assign in_ready_o = advance;
   assign out_valid_o = full_q[oldest] && frame_go;
-  assign out_o = slot_q[oldest];
+  always_comb begin
+    out_o = '0;
+    out_o.tag = pass_q[oldest].tag;
+    out_o.cfo = pass_q[oldest].cfo;
+    out_o.t = pass_q[oldest].t;
+    out_o.diag = diag_q[oldest];
+    out_o.off = off_q[oldest];
+    out_o.lq = lq_q[oldest];
+    out_o.y = y_q[oldest];
+    out_o.b = b_q[oldest];
+  end
   assign busy_o = running;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,7 +162,7 @@ module ckd_wgt_ldl
   logic signed [ErrorWidth+16:0] product_refine;
   logic signed [ErrorWidth+17:0] refined;
 
-  assign pivot_diag = slot_q[pivot_issue.slot].diag[pivot_issue.k];
+  assign pivot_diag = diag_q[pivot_issue.slot][pivot_issue.k];
 
   ckd_lzc #(
       .Width(DiagWidth)
@@ -226,10 +251,10 @@ module ckd_wgt_ldl
   issued_t column_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign column_s = slot_q[column_issue.slot].off[off_index(column_issue.row, column_issue.k)];
-  assign column_y = slot_q[column_issue.slot].y[column_issue.k];
+  assign column_s = off_q[column_issue.slot][off_index(column_issue.row, column_issue.k)];
+  assign column_y = y_q[column_issue.slot][column_issue.k];
   assign column_done = column_q[MulLatency-1];
-  assign column_shift_amount = column_shift(slot_q[column_done.slot].b[column_done.k]);
+  assign column_shift_amount = column_shift(b_q[column_done.slot][column_done.k]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,11 +330,11 @@ module ckd_wgt_ldl
   issued_t schur_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign schur_l = slot_q[schur_issue.slot].lq[off_index(schur_issue.row, schur_issue.k)];
-  assign schur_s = slot_q[schur_issue.slot].off[off_index(schur_issue.col, schur_issue.k)];
+  assign schur_l = lq_q[schur_issue.slot][off_index(schur_issue.row, schur_issue.k)];
+  assign schur_s = off_q[schur_issue.slot][off_index(schur_issue.col, schur_issue.k)];
   assign schur_round = schur_q[MulLatency];
   assign schur_done = schur_q[MulLatency+1];
-  assign schur_shift_amount = row_shift(slot_q[schur_round.slot].b[schur_round.k]);
+  assign schur_shift_amount = row_shift(b_q[schur_round.slot][schur_round.k]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,41 +414,48 @@ module ckd_wgt_ldl
 
   always_ff @(posedge clk_i) begin
     if (advance && in_valid_i) begin
-      slot_q[entering] <= in_i;
+      pass_q[entering].tag <= in_i.tag;
+      pass_q[entering].cfo <= in_i.cfo;
+      pass_q[entering].t <= in_i.t;
+      diag_q[entering] <= in_i.diag;
+      off_q[entering] <= in_i.off;
+      lq_q[entering] <= '0;
+      y_q[entering] <= '0;
+      b_q[entering] <= '0;
     end
     if (pivot_done.valid) begin
       if (pivot_zero_q[ResultStage-1]) begin
-        slot_q[pivot_done.slot].y[pivot_done.k] <= '0;
-        slot_q[pivot_done.slot].b[pivot_done.k] <= '0;
+        y_q[pivot_done.slot][pivot_done.k] <= '0;
+        b_q[pivot_done.slot][pivot_done.k] <= '0;
       end else begin
         if (refined[ErrorWidth+17]) begin
-          slot_q[pivot_done.slot].y[pivot_done.k] <= '0;
+          y_q[pivot_done.slot][pivot_done.k] <= '0;
         end else if (refined[ErrorWidth+16:RecipWidth] != '0) begin
-          slot_q[pivot_done.slot].y[pivot_done.k] <= '1;
+          y_q[pivot_done.slot][pivot_done.k] <= '1;
         end else begin
-          slot_q[pivot_done.slot].y[pivot_done.k] <= refined[RecipWidth-1:0];
+          y_q[pivot_done.slot][pivot_done.k] <= refined[RecipWidth-1:0];
         end
-        slot_q[pivot_done.slot].b[pivot_done.k] <= pivot_b_q[ResultStage-1];
+        b_q[pivot_done.slot][pivot_done.k] <= pivot_b_q[ResultStage-1];
       end
     end
     if (column_done.valid) begin
-      slot_q[column_done.slot].lq[off_index(column_done.row, column_done.k)].re <= lq_re;
-      slot_q[column_done.slot].lq[off_index(column_done.row, column_done.k)].im <= lq_im;
+      lq_q[column_done.slot][off_index(column_done.row, column_done.k)].re <= lq_re;
+      lq_q[column_done.slot][off_index(column_done.row, column_done.k)].im <= lq_im;
     end
     if (schur_done.valid) begin
       if (schur_done.row == schur_done.col) begin
-        slot_q[schur_done.slot].diag[schur_done.row] <=
-            subtract_sat(slot_q[schur_done.slot].diag[schur_done.row], rounded_re_q);
+        diag_q[schur_done.slot][schur_done.row] <=
+            subtract_sat(diag_q[schur_done.slot][schur_done.row], rounded_re_q);
       end else begin
-        slot_q[schur_done.slot].off[off_index(
+        off_q[schur_done.slot][off_index(
             schur_done.row, schur_done.col
         )].re <= subtract_sat(
-            slot_q[schur_done.slot].off[off_index(schur_done.row, schur_done.col)].re, rounded_re_q
+            off_q[schur_done.slot][off_index(schur_done.row, schur_done.col)].re, rounded_re_q
         );
-        slot_q[schur_done.slot].off[off_index(
+        off_q[schur_done.slot][off_index(
             schur_done.row, schur_done.col
         )].im <= subtract_sat(
-            slot_q[schur_done.slot].off[off_index(schur_done.row, schur_done.col)].im, rounded_im_q
+            off_q[schur_done.slot][off_index(schur_done.row, schur_done.col)].im, rounded_im_q
         );
       end
     end

@@ -2,29 +2,34 @@ module ckd_wgt_subst
   import ckd_pkg::*;
   import ckd_wgt_pkg::*;
 (
-    input  logic   clk_i,
-    input  logic   rst_ni,
-    input  logic   flush_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
     // only the fields of this stage are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_t   job_i,
+    input job_t job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic   in_valid_i,
-    output logic   in_ready_o,
-    input  solve_t in_i,
-    output logic   out_valid_o,
-    input  logic   out_ready_i,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input solve_t in_i,
+    output logic out_valid_o,
+    input logic out_ready_i,
     output solve_t out_o,
-    output logic   busy_o
+    output logic h_read_o,
+    output logic [1:0] h_row_o,
+    input cplx16_t [MaxLayers-1:0] h_i,
+    output logic busy_o
 );
 
-  localparam int unsigned Steps = 24;
+  localparam int unsigned Steps = 27;
   localparam int unsigned StepWidth = unsigned'($clog2(Steps));
   localparam int unsigned Ops = 12;
   localparam int unsigned OpWidth = 4;
   localparam int unsigned CmulLatency = 4;
   localparam int unsigned OpStages = CmulLatency + 1;
   localparam int unsigned MulLatency = 3;
+  localparam int unsigned HLatency = 2;
+  localparam int unsigned FirstRowStep = Size - 1;
   localparam int unsigned DiagDone = MulLatency;
   localparam int unsigned LastRowStep = DiagDone + 1;
   localparam int unsigned SquareStep = Size;
@@ -48,7 +53,7 @@ module ckd_wgt_subst
   //   forward: zq_i -= rnd(Lq_ik zq_k, f_k)
   //   back:    xq_i -= rnd(conj(Lq_ki) xq_k, f_i)
   localparam logic [Ops-1:0][4:0] OpStep = {
-    5'd17, 5'd12, 5'd11, 5'd9, 5'd6, 5'd5, 5'd13, 5'd8, 5'd7, 5'd3, 5'd2, 5'd1
+    5'd19, 5'd14, 5'd13, 5'd9, 5'd8, 5'd7, 5'd16, 5'd11, 5'd10, 5'd6, 5'd5, 5'd4
   };
   localparam logic [Ops-1:0] OpBack = 12'b1111_1100_0000;
   localparam logic [Ops-1:0][1:0] OpRow = {
@@ -154,6 +159,23 @@ module ckd_wgt_subst
 
   assign round = op_q[CmulLatency-1];
   assign accumulate = op_q[CmulLatency];
+
+  // h of the forward solve, one antenna row per step from the channel buffer
+  logic signed [ShiftWidth-1:0] up_shift;
+  logic h_load;
+  logic [1:0] h_load_row;
+  cplx16_t [MaxLayers-1:0] h_q;
+
+  assign h_read_o = run_forward && (step_q < StepWidth'(Size));
+  assign h_row_o = step_q[1:0];
+  assign h_load = run_forward && (step_q >= StepWidth'(HLatency)) &&
+      (step_q < StepWidth'(HLatency + Size));
+  assign h_load_row = 2'(step_q - StepWidth'(HLatency));
+  assign up_shift = ShiftWidth'(8) - ShiftWidth'(forward_q.t);
+
+  always_ff @(posedge clk_i) begin
+    h_q <= h_i;
+  end
 
   // shift amounts of each pivot
   logic [Size-1:0][PivotExpWidth-1:0] forward_shift_q;
@@ -291,7 +313,7 @@ module ckd_wgt_subst
     assign forward_next_im = forward_acc_im_q[accumulate.row] - ForwardWidth'(rounded_im_q);
     assign back_next_re = back_acc_re_q[accumulate.row] - rounded_re_q;
     assign back_next_im = back_acc_im_q[accumulate.row] - rounded_im_q;
-    assign zq_first = run_forward && (step_q == '0);
+    assign zq_first = run_forward && (step_q == StepWidth'(FirstRowStep));
     assign xq_first = run_back && (step_q == StepWidth'(LastRowStep));
 
     ckd_wgt_shift #(
@@ -443,11 +465,9 @@ module ckd_wgt_subst
     assign term_rounded = (pair_re + PairWidth'(1 << 29)) >>> 30;
 
     always_ff @(posedge clk_i) begin
-      if (advance) begin
-        for (int unsigned i = 0; i < Size; i++) begin
-          forward_acc_re_q[i] <= ForwardWidth'(in_i.h[i][l].i) <<< (ShiftWidth'(8) - ShiftWidth'(in_i.t));
-          forward_acc_im_q[i] <= ForwardWidth'(in_i.h[i][l].q) <<< (ShiftWidth'(8) - ShiftWidth'(in_i.t));
-        end
+      if (enable && h_load) begin
+        forward_acc_re_q[h_load_row] <= ForwardWidth'(h_q[l].i) <<< up_shift;
+        forward_acc_im_q[h_load_row] <= ForwardWidth'(h_q[l].q) <<< up_shift;
       end else if (enable && accumulate.valid && !accumulate.back) begin
         forward_acc_re_q[accumulate.row] <= forward_next_re;
         forward_acc_im_q[accumulate.row] <= forward_next_im;
@@ -537,6 +557,10 @@ module ckd_wgt_subst
   end
 
 `ifndef SYNTHESIS
+  up_shift_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) h_load |-> up_shift >= 4 && up_shift <= 23)
+  else $error("ckd_wgt_subst: exponent t out of range");
+
   schedule_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     BetaStep < Steps - 1 && int'(OpStep[Ops-1]) + CmulLatency + 1 < Steps - 1)

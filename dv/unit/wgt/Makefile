@@ -6,11 +6,12 @@ SEEDS   ?= 1 2 3
 JOBS    ?= 6
 
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_wgt_pkg.sv $(RTL)/ckd_lzc.sv $(RTL)/ckd_cmul.sv \
-           $(RTL)/ckd_recip.sv $(RTL)/ckd_fifo.sv $(RTL)/ckd_wgt_mul.sv \
+           $(RTL)/ckd_recip.sv $(RTL)/ckd_fifo.sv $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_wgt_mul.sv \
            $(RTL)/ckd_wgt_cmul_wide.sv $(RTL)/ckd_wgt_shift.sv $(RTL)/ckd_wgt_ctrl.sv \
            $(RTL)/ckd_wgt_seq.sv $(RTL)/ckd_wgt_build.sv $(RTL)/ckd_wgt_ldl_pkg.sv \
            $(RTL)/ckd_wgt_ldl.sv $(RTL)/ckd_wgt_subst.sv \
            $(RTL)/ckd_wgt_mean.sv $(RTL)/ckd_wgt_out.sv $(RTL)/ckd_wgt.sv
+MACROS  := $(ROOT)/dv/macros/fakeregfile_64x64.v
 BENCH   := tb_ckd_wgt.sv
 BINARY  := $(BUILD)/obj_dir/Vtb_ckd_wgt
 
@@ -39,17 +40,17 @@ test: $(BINARY)
 	    --expect $(BUILD)/expect_$$name.txt --got $(BUILD)/got_$$name.txt || exit 1; \
 	done
 
-$(BINARY): $(SOURCES) $(BENCH) | $(BUILD)
+$(BINARY): $(SOURCES) $(MACROS) $(BENCH) | $(BUILD)
 	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -O3 \
 	  -CFLAGS -O1 \
 	  -Wno-fatal --top-module tb_ckd_wgt --Mdir $(BUILD)/obj_dir \
-	  $(SOURCES) $(BENCH) > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
+	  $(SOURCES) $(MACROS) $(BENCH) > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
 
 # waivers: the shared package holds constants of every unit (UNUSEDPARAM), and
 # the assertions sample the asynchronous reset (SYNCASYNCNET)
 lint:
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --top-module ckd_wgt $(SOURCES)
-	slang --top ckd_wgt -Weverything $(SOURCES)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --top-module ckd_wgt $(SOURCES) $(MACROS)
+	slang --top ckd_wgt -Weverything $(SOURCES) $(MACROS)
 
 # no latch, no combinational loop, no undriven or multiply driven net
 ELAB    := read_slang -D SYNTHESIS -f $(BUILD)/elab.f --top ckd_wgt; hierarchy -check -top ckd_wgt;
@@ -57,7 +58,7 @@ ELAB    += proc; flatten; opt_clean; check -assert;
 ELAB    += select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
 elab: | $(BUILD)
-	printf '%s\n' $(SOURCES) > $(BUILD)/elab.f
+	printf '%s\n' $(SOURCES) $(MACROS) > $(BUILD)/elab.f
 	yosys -q -l $(BUILD)/elab.log -p '$(ELAB)'
 
 $(BUILD):

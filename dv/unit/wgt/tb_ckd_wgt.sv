@@ -420,6 +420,9 @@ module tb_ckd_wgt;
         repeat ($urandom_range(600, 60)) @(posedge clk);
         if (jobs == 3) begin
           $display("tb: job %0d flushed after %0d prb transfers", jobs, prb_transfers);
+          // flush before the bank model is cleared, so that no transfer of the
+          // cut job marks a bank busy again
+          restart_job();
         end else begin
           $display("tb: job %0d reset after %0d prb transfers", jobs, prb_transfers);
           rst_n <= 1'b0;
