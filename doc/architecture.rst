@@ -125,7 +125,7 @@ Units
      - per PRB and segment, A = H·Hᴴ + R, 4×4 Hermitian LDL in block floating
        point, W = (A⁻¹H)ᴴ, β, SINR and bias; segment mean of β for
        DFT-s-OFDM
-     - pipeline registers
+     - LDL solve registers 4 × 1,037 bits, channel buffer 64 × 128 bits
    * - ckd_eq
      - 4×4 complex weight apply, per-layer rotation restoring the timing ramp
        and removing CFO, bias removal
@@ -291,12 +291,98 @@ before that job has written it.
    * - covariance RAM
      - ckd_cov
      - 273 groups × 16 sums × 36 bits
+   * - channel buffer
+     - ckd_wgt
+     - 16 solves × 4 antennas × 128 bits
    * - weight RAM
      - ckd_eq
      - 2 × 273 × about 700 bits
    * - IDFT buffers
      - ckd_tdec
      - about 3 × 3,240 × 36 bits
+
+Weight solver
+-------------
+
+ckd_wgt is a chain of four stages: the matrix build, the LDL engine, the
+substitution engine and the output stage. The build and the output stage work
+on one solve at a time with a step counter. The two engines run in frames of
+27 cycles and hold several solves at once, each at a different point of a
+fixed schedule, so that one set of multipliers serves every solve in the
+engine. A solve enters an engine only at a frame boundary, and the oldest
+solve leaves there. A frame that ends while the stage in front has no solve
+ready waits on its last step, unless its newest solve is the job's last,
+so an engine never starts a frame without a new solve while the build runs
+a little slower than the frame. One solve is started every 27 cycles when the
+channel and covariance responses keep up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 42 28
+
+   * - Stage
+     - Solves held
+     - Multipliers
+     - Sequencing
+   * - build
+     - 1
+     - four complex 16×16 (H·Hᴴ), eight 16×18 (data scale)
+     - step counter
+   * - LDL
+     - 4
+     - pivot unit (one ckd_recip, 33×17 and 48×17), column unit (two 32×33),
+       Schur unit (one complex 24×32)
+     - op table ``ckd_wgt_ldl_pkg``
+   * - substitutions
+     - 2
+     - per layer lane one complex 40×24 and two 26×33
+     - op table in ``ckd_wgt_subst``
+   * - output
+     - 1
+     - one 26×17 and one ckd_recip; for the segment mean 34×17, 26×17,
+       25×10 and one ckd_recip
+     - step counter
+
+Multipliers wider than 17 bits are split into limbs of equal width, each at
+most 17 bits, whose products are summed in two further stages.
+
+**LDL engine.** Three pipelined units each take one op per cycle. The pivot
+unit reads D_k and writes Y_k and b_k 16 cycles later, the column unit writes
+Lq_ik 4 cycles after issue, and the Schur unit reads the entry it changes 5
+cycles after issue and writes it in the next cycle. The op table gives, for
+every step of the frame and every unit, the op and the age in frames of the
+solve it works on. The solve of age a is held in slot head − a of the solve
+registers (S, Lq, Y and b, with the tag, CFO and t that pass through). The
+table is written by ``rtl/gen/ckd_wgt_ldl_gen.py``, which places one solve's
+chain op by op as early as its operands allow on a step that no other op of
+the same unit uses, and keeps the last step of the frame free for waiting.
+The chain takes 106 cycles, within the four frames of a solve's stay.
+
+**Substitution engine.** The forward substitution of the newer solve and the
+back substitution and bias of the older one share each layer lane's complex
+multiplier. One table of twelve ops (step, row, column, forward or back,
+last term of the row) is decoded once per cycle, and the decoded op travels
+down a delay line to its rounding and accumulation stages. The diagonal
+terms, the powers and the bias terms of the back substitution share the two
+26×33 multipliers of the lane. The whole forward and back substitution of a
+solve thus takes two frames.
+
+**Channel buffer.** Only the forward substitution reads H, so H passes from
+the build to the substitution engine through a 1R1W RAM of 64 words of 128
+bits (one antenna row of four layers per word, 16 solves). The build writes
+a solve's rows on its steps 7 to 10, and the forward substitution reads them
+on steps 0 to 3 of its frame. At most six solves lie between the two.
+
+**Unused lanes.** Ops of the LDL engine that touch an unused antenna are not
+issued, and their results keep the zeros loaded when the solve enters, which
+are the values the ops would write. The substitution engine issues no op on
+an unused layer lane, and that lane's products are cut to zero before the
+complex sum. Assertions in ``ckd_wgt_ldl`` and ``ckd_wgt_cmul_wide`` check
+both.
+
+**Flush.** A flush clears the frame counters, the slot valid bits, every op
+delay line and the channel buffer pointers, so a solve of the flushed job
+never reaches a later one.
 
 Ordering and flow control
 -------------------------

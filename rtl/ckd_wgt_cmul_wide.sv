@@ -1,6 +1,7 @@
 module ckd_wgt_cmul_wide #(
     parameter int unsigned AWidth = 24,
-    parameter int unsigned BWidth = 32
+    parameter int unsigned BWidth = 32,
+    parameter int unsigned MulStages = 3
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -17,7 +18,7 @@ module ckd_wgt_cmul_wide #(
 );
 
   localparam int unsigned ProductWidth = AWidth + BWidth;
-  localparam int unsigned MulLatency = 3;
+  localparam int unsigned MulLatency = MulStages;
 
   logic signed [ProductWidth-1:0] re_re;
   logic signed [ProductWidth-1:0] im_im;
@@ -35,7 +36,8 @@ module ckd_wgt_cmul_wide #(
 
   ckd_wgt_mul #(
       .AWidth(AWidth),
-      .BWidth(BWidth)
+      .BWidth(BWidth),
+      .Stages(MulStages)
   ) u_re_re (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -48,7 +50,8 @@ module ckd_wgt_cmul_wide #(
 
   ckd_wgt_mul #(
       .AWidth(AWidth),
-      .BWidth(BWidth)
+      .BWidth(BWidth),
+      .Stages(MulStages)
   ) u_im_im (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -61,7 +64,8 @@ module ckd_wgt_cmul_wide #(
 
   ckd_wgt_mul #(
       .AWidth(AWidth),
-      .BWidth(BWidth)
+      .BWidth(BWidth),
+      .Stages(MulStages)
   ) u_im_re (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -74,7 +78,8 @@ module ckd_wgt_cmul_wide #(
 
   ckd_wgt_mul #(
       .AWidth(AWidth),
-      .BWidth(BWidth)
+      .BWidth(BWidth),
+      .Stages(MulStages)
   ) u_re_im (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

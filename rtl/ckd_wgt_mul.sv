@@ -1,6 +1,7 @@
 module ckd_wgt_mul #(
     parameter int unsigned AWidth = 32,
-    parameter int unsigned BWidth = 32
+    parameter int unsigned BWidth = 32,
+    parameter int unsigned Stages = 3
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -22,7 +23,7 @@ module ckd_wgt_mul #(
   localparam int unsigned PartialWidth = ALimbWidth + BLimbWidth + 2;
   localparam int unsigned RowWidth = PartialWidth + BLimbWidth * (BLimbs - 1) + 1;
   localparam int unsigned SumWidth = RowWidth + ALimbWidth * (ALimbs - 1) + 1;
-  localparam int unsigned Stages = 2;
+  localparam int unsigned SumStages = Stages - 1;
 
   typedef logic signed [ALimbWidth:0] a_limb_t;
   typedef logic signed [BLimbWidth:0] b_limb_t;
@@ -30,9 +31,10 @@ module ckd_wgt_mul #(
   a_limb_t [ALimbs-1:0] a_limb;
   b_limb_t [BLimbs-1:0] b_limb;
   logic signed [PartialWidth-1:0] partial_q[ALimbs][BLimbs];
+  logic signed [RowWidth-1:0] row[ALimbs];
   logic signed [RowWidth-1:0] row_q[ALimbs];
   logic signed [ProductWidth-1:0] product_q;
-  logic [Stages-1:0] valid_q;
+  logic [SumStages-1:0] valid_q;
 
   // limbs of equal width, unsigned below and signed at the top, each at most 17 bits
   always_comb begin
@@ -58,7 +60,7 @@ module ckd_wgt_mul #(
     end else if (flush_i) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], valid_i};
+      valid_q <= SumStages'({valid_q, valid_i});
     end
   end
 
@@ -73,23 +75,29 @@ module ckd_wgt_mul #(
     end
   end
 
-  // row sums
-  always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      for (int unsigned i = 0; i < ALimbs; i++) begin
-        logic signed [RowWidth-1:0] sum;
-        sum = '0;
-        for (int unsigned j = 0; j < BLimbs; j++) begin
-          sum = sum + (RowWidth'(partial_q[i][j]) <<< (BLimbWidth * j));
-        end
-        row_q[i] <= sum;
+  // row sums, registered only in the three-stage form
+  always_comb begin
+    for (int unsigned i = 0; i < ALimbs; i++) begin
+      row[i] = '0;
+      for (int unsigned j = 0; j < BLimbs; j++) begin
+        row[i] = row[i] + (RowWidth'(partial_q[i][j]) <<< (BLimbWidth * j));
       end
     end
   end
 
+  if (Stages == 3) begin : g_rows
+    always_ff @(posedge clk_i) begin
+      if (valid_q[0]) begin
+        row_q <= row;
+      end
+    end
+  end else begin : g_no_rows
+    assign row_q = row;
+  end
+
   // product
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
+    if (valid_q[SumStages-1]) begin
       logic signed [SumWidth-1:0] sum;
       sum = '0;
       for (int unsigned i = 0; i < ALimbs; i++) begin
@@ -102,6 +110,10 @@ module ckd_wgt_mul #(
   assign p_o = product_q;
 
 `ifndef SYNTHESIS
+  if (Stages != 2 && Stages != 3) begin : g_stages_check
+    $error("ckd_wgt_mul: two or three stages");
+  end
+
   valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_i))
   else $error("ckd_wgt_mul: valid is unknown");

@@ -25,9 +25,9 @@ module ckd_wgt_subst
   localparam int unsigned StepWidth = unsigned'($clog2(Steps));
   localparam int unsigned Ops = 12;
   localparam int unsigned OpWidth = 4;
-  localparam int unsigned CmulLatency = 4;
+  localparam int unsigned MulLatency = 2;
+  localparam int unsigned CmulLatency = MulLatency + 1;
   localparam int unsigned OpStages = CmulLatency + 1;
-  localparam int unsigned MulLatency = 3;
   localparam int unsigned HLatency = 2;
   localparam int unsigned FirstRowStep = Size - 1;
   localparam int unsigned DiagDone = MulLatency;
@@ -260,8 +260,9 @@ module ckd_wgt_subst
     end
 
     ckd_wgt_cmul_wide #(
-        .AWidth(OperandWidth),
-        .BWidth(LWidth)
+        .AWidth   (OperandWidth),
+        .BWidth   (LWidth),
+        .MulStages(MulLatency)
     ) u_cmul (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -403,7 +404,8 @@ module ckd_wgt_subst
 
     ckd_wgt_mul #(
         .AWidth(ZWidth),
-        .BWidth(RecipWidth + 1)
+        .BWidth(RecipWidth + 1),
+        .Stages(MulLatency)
     ) u_pair_re (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -416,7 +418,8 @@ module ckd_wgt_subst
 
     ckd_wgt_mul #(
         .AWidth(ZWidth),
-        .BWidth(RecipWidth + 1)
+        .BWidth(RecipWidth + 1),
+        .Stages(MulLatency)
     ) u_pair_im (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
