@@ -203,7 +203,7 @@ Results
      - Value
      - Measured by
    * - Use case 1 job, descriptor fetch to record (limit 90,000)
-     - 76,688 cycles
+     - 77,489 cycles
      - ``make tb-test``, ``case_full_band_uc1``
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
      - 8.2 %
@@ -212,7 +212,7 @@ Results
      - 0.06 dB worst
      - ``make model-test``
    * - ckd_wgt initiation interval (limit 32 cycles)
-     - 25 cycles
+     - 27 cycles
      - ``make unit-test``, ``dv/unit/wgt``
 
 Not yet run or written
