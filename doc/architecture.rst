@@ -125,7 +125,7 @@ Units
      - per PRB and segment, A = H·Hᴴ + R, 4×4 Hermitian LDL in block floating
        point, W = (A⁻¹H)ᴴ, β, SINR and bias; segment mean of β for
        DFT-s-OFDM
-     - LDL solve registers 4 × 1,037 bits, channel buffer 64 × 128 bits
+     - LDL solve registers 3 × 1,037 bits, channel buffer 64 × 128 bits
    * - ckd_eq
      - 4×4 complex weight apply, per-layer rotation restoring the timing ramp
        and removing CFO, bias removal
@@ -329,7 +329,7 @@ channel and covariance responses keep up.
      - four complex 16×16 (H·Hᴴ), eight 16×18 (data scale)
      - step counter
    * - LDL
-     - 4
+     - 3
      - pivot unit (one ckd_recip, 33×17 and 48×17), column unit (two 32×33),
        Schur unit (one complex 24×32)
      - op table ``ckd_wgt_ldl_pkg``
@@ -344,19 +344,20 @@ channel and covariance responses keep up.
      - step counter
 
 Multipliers wider than 17 bits are split into limbs of equal width, each at
-most 17 bits, whose products are summed in two further stages.
+most 17 bits. The limb products are registered and then summed in one stage
+in the two engines, and in two stages in the build and the output stage.
 
 **LDL engine.** Three pipelined units each take one op per cycle. The pivot
-unit reads D_k and writes Y_k and b_k 16 cycles later, the column unit writes
-Lq_ik 4 cycles after issue, and the Schur unit reads the entry it changes 5
-cycles after issue and writes it in the next cycle. The op table gives, for
+unit reads D_k and writes Y_k and b_k 13 cycles later, the column unit writes
+Lq_ik 2 cycles after issue, and the Schur unit reads the entry it changes 4
+cycles after issue and writes it in the same cycle. The op table gives, for
 every step of the frame and every unit, the op and the age in frames of the
 solve it works on. The solve of age a is held in slot head − a of the solve
 registers (S, Lq, Y and b, with the tag, CFO and t that pass through). The
 table is written by ``rtl/gen/ckd_wgt_ldl_gen.py``, which places one solve's
 chain op by op as early as its operands allow on a step that no other op of
 the same unit uses, and keeps the last step of the frame free for waiting.
-The chain takes 106 cycles, within the four frames of a solve's stay.
+The chain takes 80 cycles, within the three frames of a solve's stay.
 
 **Substitution engine.** The forward substitution of the newer solve and the
 back substitution and bias of the older one share each layer lane's complex

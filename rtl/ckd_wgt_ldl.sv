@@ -24,11 +24,11 @@ module ckd_wgt_ldl
 
   localparam int unsigned StepWidth = unsigned'($clog2(LdlSteps));
   localparam int unsigned SlotWidth = unsigned'($clog2(LdlSlots));
-  localparam int unsigned PivotStages = 15;
+  localparam int unsigned PivotStages = 13;
   localparam int unsigned AlignStage = 1;
   localparam int unsigned SeedStage = 2;
   localparam int unsigned RecipLatency = 5;
-  localparam int unsigned MulLatency = 3;
+  localparam int unsigned MulLatency = 2;
   localparam int unsigned ErrorStage = SeedStage + RecipLatency;
   localparam int unsigned ErrorDone = ErrorStage + MulLatency;
   localparam int unsigned RefineStage = ErrorDone + 1;
@@ -77,8 +77,17 @@ module ckd_wgt_ldl
 
   // frame control as in ckd_wgt_subst; the newest solve sits in slot head_q
   // and a solve of age a in slot head_q - a
-  assign oldest = head_q + 1'b1;
-  assign entering = head_q + 1'b1;
+  function automatic logic [SlotWidth-1:0] slot_of(logic [SlotWidth-1:0] head, logic [1:0] age);
+    logic [SlotWidth:0] slot;
+    slot = (SlotWidth + 1)'(head) + (SlotWidth + 1)'(LdlSlots) - (SlotWidth + 1)'(age);
+    if (slot >= (SlotWidth + 1)'(LdlSlots)) begin
+      slot = slot - (SlotWidth + 1)'(LdlSlots);
+    end
+    return slot[SlotWidth-1:0];
+  endfunction
+
+  assign oldest = slot_of(head_q, 2'(LdlSlots - 1));
+  assign entering = oldest;
   assign running = full_q != '0;
   assign frame_end = running && (step_q == StepWidth'(LdlSteps - 1));
   assign wait_input = full_q[head_q] && !in_valid_i && !last_in_q;
@@ -126,7 +135,7 @@ module ckd_wgt_ldl
   function automatic issued_t lookup(ldl_op_t op, logic [SlotWidth-1:0] head,
                                      logic [LdlSlots-1:0] full, logic [MaxAntennas-1:0] antennas);
     issued_t issued;
-    issued.slot = head - SlotWidth'(op.age);
+    issued.slot = slot_of(head, op.age);
     issued.row = op.row;
     issued.col = op.col;
     issued.k = op.k;
@@ -209,7 +218,8 @@ module ckd_wgt_ldl
 
   ckd_wgt_mul #(
       .AWidth(DiagWidth + 1),
-      .BWidth(17)
+      .BWidth(17),
+      .Stages(MulLatency)
   ) u_error (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -222,7 +232,8 @@ module ckd_wgt_ldl
 
   ckd_wgt_mul #(
       .AWidth(ErrorWidth),
-      .BWidth(17)
+      .BWidth(17),
+      .Stages(MulLatency)
   ) u_refine (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -268,7 +279,8 @@ module ckd_wgt_ldl
 
   ckd_wgt_mul #(
       .AWidth(DiagWidth),
-      .BWidth(RecipWidth + 1)
+      .BWidth(RecipWidth + 1),
+      .Stages(MulLatency)
   ) u_column_re (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -281,7 +293,8 @@ module ckd_wgt_ldl
 
   ckd_wgt_mul #(
       .AWidth(DiagWidth),
-      .BWidth(RecipWidth + 1)
+      .BWidth(RecipWidth + 1),
+      .Stages(MulLatency)
   ) u_column_im (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -347,8 +360,9 @@ module ckd_wgt_ldl
   end
 
   ckd_wgt_cmul_wide #(
-      .AWidth(LWidth),
-      .BWidth(DiagWidth)
+      .AWidth   (LWidth),
+      .BWidth   (DiagWidth),
+      .MulStages(MulLatency)
   ) u_schur (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),

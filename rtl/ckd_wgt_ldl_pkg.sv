@@ -2,8 +2,8 @@
 package ckd_wgt_ldl_pkg;
 
   localparam int unsigned LdlSteps = 27;
-  localparam int unsigned LdlSlots = 4;
-  localparam int unsigned LdlChain = 106;
+  localparam int unsigned LdlSlots = 3;
+  localparam int unsigned LdlChain = 80;
 
   typedef struct packed {
     logic valid;
@@ -15,22 +15,52 @@ package ckd_wgt_ldl_pkg;
 
   localparam ldl_op_t PivotOps[LdlSteps] = '{
       '{1'b1, 2'd0, 2'd0, 2'd0, 2'd0},  // step 0
-      '{1'b1, 2'd1, 2'd1, 2'd1, 2'd1},  // step 1
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 1
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 2
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 3
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 4
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 5
-      '{1'b1, 2'd2, 2'd2, 2'd2, 2'd2},  // step 6
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 6
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 7
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 8
-      '{1'b1, 2'd3, 2'd3, 2'd3, 2'd3},  // step 9
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 9
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 10
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 11
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 12
+      '{1'b1, 2'd2, 2'd3, 2'd3, 2'd3},  // step 12
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 13
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 14
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 15
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 16
+      '{1'b1, 2'd1, 2'd2, 2'd2, 2'd2},  // step 17
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 18
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 19
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 20
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 21
+      '{1'b1, 2'd0, 2'd1, 2'd1, 2'd1},  // step 22
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 23
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 24
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 25
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0}  // step 26
+  };
+
+  localparam ldl_op_t ColumnOps[LdlSteps] = '{
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 0
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 1
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 2
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 3
+      '{1'b1, 2'd2, 2'd3, 2'd2, 2'd2},  // step 4
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 5
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 6
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 7
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 8
+      '{1'b1, 2'd1, 2'd2, 2'd1, 2'd1},  // step 9
+      '{1'b1, 2'd1, 2'd3, 2'd1, 2'd1},  // step 10
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 11
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 12
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 13
+      '{1'b1, 2'd0, 2'd1, 2'd0, 2'd0},  // step 14
+      '{1'b1, 2'd0, 2'd2, 2'd0, 2'd0},  // step 15
+      '{1'b1, 2'd0, 2'd3, 2'd0, 2'd0},  // step 16
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 17
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 18
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 19
@@ -43,7 +73,7 @@ package ckd_wgt_ldl_pkg;
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0}  // step 26
   };
 
-  localparam ldl_op_t ColumnOps[LdlSteps] = '{
+  localparam ldl_op_t SchurOps[LdlSteps] = '{
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 0
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 1
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 2
@@ -51,55 +81,25 @@ package ckd_wgt_ldl_pkg;
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 4
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 5
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 6
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 7
+      '{1'b1, 2'd2, 2'd3, 2'd3, 2'd2},  // step 7
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 8
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 9
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 10
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 11
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 12
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 13
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 14
+      '{1'b1, 2'd1, 2'd2, 2'd2, 2'd1},  // step 12
+      '{1'b1, 2'd1, 2'd3, 2'd2, 2'd1},  // step 13
+      '{1'b1, 2'd1, 2'd3, 2'd3, 2'd1},  // step 14
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 15
-      '{1'b1, 2'd0, 2'd1, 2'd0, 2'd0},  // step 16
-      '{1'b1, 2'd0, 2'd2, 2'd0, 2'd0},  // step 17
-      '{1'b1, 2'd0, 2'd3, 2'd0, 2'd0},  // step 18
-      '{1'b1, 2'd1, 2'd2, 2'd1, 2'd1},  // step 19
-      '{1'b1, 2'd1, 2'd3, 2'd1, 2'd1},  // step 20
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 21
-      '{1'b1, 2'd2, 2'd3, 2'd2, 2'd2},  // step 22
+      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 16
+      '{1'b1, 2'd0, 2'd1, 2'd1, 2'd0},  // step 17
+      '{1'b1, 2'd0, 2'd2, 2'd1, 2'd0},  // step 18
+      '{1'b1, 2'd0, 2'd2, 2'd2, 2'd0},  // step 19
+      '{1'b1, 2'd0, 2'd3, 2'd1, 2'd0},  // step 20
+      '{1'b1, 2'd0, 2'd3, 2'd2, 2'd0},  // step 21
+      '{1'b1, 2'd0, 2'd3, 2'd3, 2'd0},  // step 22
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 23
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 24
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 25
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0}  // step 26
-  };
-
-  localparam ldl_op_t SchurOps[LdlSteps] = '{
-      '{1'b1, 2'd2, 2'd2, 2'd2, 2'd1},  // step 0
-      '{1'b1, 2'd2, 2'd3, 2'd2, 2'd1},  // step 1
-      '{1'b1, 2'd2, 2'd3, 2'd3, 2'd1},  // step 2
-      '{1'b1, 2'd3, 2'd3, 2'd3, 2'd2},  // step 3
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 4
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 5
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 6
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 7
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 8
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 9
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 10
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 11
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 12
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 13
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 14
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 15
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 16
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 17
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 18
-      '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0},  // step 19
-      '{1'b1, 2'd0, 2'd1, 2'd1, 2'd0},  // step 20
-      '{1'b1, 2'd0, 2'd2, 2'd1, 2'd0},  // step 21
-      '{1'b1, 2'd0, 2'd2, 2'd2, 2'd0},  // step 22
-      '{1'b1, 2'd0, 2'd3, 2'd1, 2'd0},  // step 23
-      '{1'b1, 2'd0, 2'd3, 2'd2, 2'd0},  // step 24
-      '{1'b1, 2'd0, 2'd3, 2'd3, 2'd0},  // step 25
       '{1'b0, 2'd0, 2'd0, 2'd0, 2'd0}  // step 26
   };
 

@@ -19,14 +19,14 @@ DEFAULT_OUTPUT = pathlib.Path(__file__).resolve().parents[1] / "ckd_wgt_ldl_pkg.
 
 SIZE = 4
 STEPS = 27
-SLOTS = 4
+SLOTS = 3
 
 # issue to result available, in cycles
-PIVOT_LATENCY = 16
-COLUMN_LATENCY = 4
-SCHUR_LATENCY = 6
+PIVOT_LATENCY = 14
+COLUMN_LATENCY = 3
+SCHUR_LATENCY = 5
 # a schur update reads the entry it changes this many cycles after issue
-SCHUR_READ = 5
+SCHUR_READ = 4
 
 UNITS = ("pivot", "column", "schur")
 
