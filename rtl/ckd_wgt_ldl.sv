@@ -75,8 +75,7 @@ module ckd_wgt_ldl
   logic [Size-1:0][RecipWidth-1:0] y_q[LdlSlots];
   logic [Size-1:0][PivotExpWidth-1:0] b_q[LdlSlots];
 
-  // frame control as in ckd_wgt_subst; the newest solve sits in slot head_q
-  // and a solve of age a in slot head_q - a
+  // the newest solve sits in slot head_q and a solve of age a in slot head_q - a
   function automatic logic [SlotWidth-1:0] slot_of(logic [SlotWidth-1:0] head, logic [1:0] age);
     logic [SlotWidth:0] slot;
     slot = (SlotWidth + 1)'(head) + (SlotWidth + 1)'(LdlSlots) - (SlotWidth + 1)'(age);
@@ -86,6 +85,7 @@ module ckd_wgt_ldl
     return slot[SlotWidth-1:0];
   endfunction
 
+  // frame control as in ckd_wgt_subst
   assign oldest = slot_of(head_q, 2'(LdlSlots - 1));
   assign entering = oldest;
   assign running = full_q != '0;
@@ -95,6 +95,8 @@ module ckd_wgt_ldl
   assign advance = !running || (frame_go && (!full_q[oldest] || out_ready_i));
   assign in_ready_o = advance;
   assign out_valid_o = full_q[oldest] && frame_go;
+  assign busy_o = running;
+
   always_comb begin
     out_o = '0;
     out_o.tag = pass_q[oldest].tag;
@@ -106,7 +108,6 @@ module ckd_wgt_ldl
     out_o.y = y_q[oldest];
     out_o.b = b_q[oldest];
   end
-  assign busy_o = running;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
