@@ -34,7 +34,6 @@ module ckd_wgt
   localparam int unsigned ChannelSolves = 16;
   localparam int unsigned ChannelWords = ChannelSolves * MaxAntennas;
   localparam int unsigned ChannelSolveWidth = unsigned'($clog2(ChannelSolves));
-  localparam int unsigned ChannelAddrWidth = unsigned'($clog2(ChannelWords));
   localparam int unsigned ChannelWidth = $bits(cplx16_t) * MaxLayers;
 
   if (Cfg.NumAntennas > MaxAntennas || Cfg.NumLayers > MaxLayers) begin : g_size_check

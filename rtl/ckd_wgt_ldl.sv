@@ -57,6 +57,10 @@ module ckd_wgt_ldl
     logic [1:0] k;
   } issued_t;
 
+  if (LdlChain > LdlSlots * LdlSteps - 1) begin : g_chain_check
+    $error("ckd_wgt_ldl: the op table runs past the frames of a solve");
+  end
+
   logic [StepWidth-1:0] step_q;
   logic [SlotWidth-1:0] head_q;
   logic [LdlSlots-1:0] full_q;

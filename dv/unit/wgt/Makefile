@@ -47,10 +47,12 @@ $(BINARY): $(SOURCES) $(MACROS) $(BENCH) | $(BUILD)
 	  $(SOURCES) $(MACROS) $(BENCH) > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
 
 # waivers: the shared package holds constants of every unit (UNUSEDPARAM), and
-# the assertions sample the asynchronous reset (SYNCASYNCNET)
+# the assertions sample the asynchronous reset (SYNCASYNCNET). The LDL op table
+# must match its generator.
 lint:
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --top-module ckd_wgt $(SOURCES) $(MACROS)
 	slang --top ckd_wgt -Weverything $(SOURCES) $(MACROS)
+	$(PYTHON) $(RTL)/gen/ckd_wgt_ldl_gen.py --check
 
 # no latch, no combinational loop, no undriven or multiply driven net
 ELAB    := read_slang -D SYNTHESIS -f $(BUILD)/elab.f --top ckd_wgt; hierarchy -check -top ckd_wgt;
