@@ -203,10 +203,10 @@ Results
      - Value
      - Measured by
    * - Use case 1 job, descriptor fetch to record (limit 90,000)
-     - 77,489 cycles
+     - 77,438 cycles
      - ``make tb-test``, ``case_full_band_uc1``
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
-     - 8.2 %
+     - 8.1 %
      - ``make tb-test``, ``light_load``
    * - Fixed-point model SINR against the float model (limit 0.5 dB)
      - 0.06 dB worst

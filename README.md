@@ -88,8 +88,8 @@ doc/known_issues.rst lists what does not work yet.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 77,489 cycles | `make tb-test`, `case_full_band_uc1` |
-| Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.2 % | `make tb-test`, `light_load` |
+| Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 77,438 cycles | `make tb-test`, `case_full_band_uc1` |
+| Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.1 % | `make tb-test`, `light_load` |
 | CP-OFDM LLRs and records against the fixed-point model | within 1 LSB on every case | `make tb-test` |
 | Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
 | ckd_wgt solve initiation interval, limit 32 cycles | 27 cycles | `make unit-test` |
