@@ -162,6 +162,7 @@ module ckd_wgt_subst
 
   // h of the forward solve, one antenna row per step from the channel buffer
   logic signed [ShiftWidth-1:0] up_shift;
+  logic h_read_q;
   logic h_load;
   logic [1:0] h_load_row;
   cplx16_t [MaxLayers-1:0] h_q;
@@ -173,8 +174,18 @@ module ckd_wgt_subst
   assign h_load_row = 2'(step_q - StepWidth'(HLatency));
   assign up_shift = ShiftWidth'(8) - ShiftWidth'(forward_q.t);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      h_read_q <= 1'b0;
+    end else begin
+      h_read_q <= h_read_o && !flush_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    h_q <= h_i;
+    if (h_read_q) begin
+      h_q <= h_i;
+    end
   end
 
   // shift amounts of each pivot
