@@ -57,6 +57,15 @@ Weaknesses
   by up to about 10 % above 30 dB.
 * The covariance is kept in units of 64 grid LSB², which is coarse when the
   noise is small against the signal. The cases use a diagonal loading of 4.
+* ckd_wgt is still over its share of the size budget (about 100,000 cells
+  and 8,000 flip-flops). The LDL and substitution engines share their
+  multipliers between solves, but the substitution engine keeps Z, X and the
+  accumulators of both its solves in registers, every limb multiplier
+  registers its partial products, and the build and output stages keep
+  multipliers of their own. ``make synth SYNTH_TOPS=ckd_wgt`` still ends with
+  abc stopped by the kernel on the shared build machines. Moving Z, X and the
+  accumulators into register files and running the build and output
+  multiplies on the shared units are the open steps.
 * The ckd_wgt unit bench bounds the weight error by 2^-10 + 2^10 / λmin(An),
   a bound fitted to the reference's results over 60 seeds, not derived.
 * ckd_fint holds the LS stream for up to 13 cycles at the end of each position
