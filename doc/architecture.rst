@@ -372,7 +372,8 @@ solve thus takes two frames.
 the build to the substitution engine through a 1R1W RAM of 64 words of 128
 bits (one antenna row of four layers per word, 16 solves). The build writes
 a solve's rows on its steps 7 to 10, and the forward substitution reads them
-on steps 0 to 3 of its frame. At most six solves lie between the two.
+on steps 0 to 3 of its frame. No more than five solves can lie between the
+two, and an assertion checks that the buffer never overruns.
 
 **Unused lanes.** Ops of the LDL engine that touch an unused antenna are not
 issued, and their results keep the zeros loaded when the solve enters, which
