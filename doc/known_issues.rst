@@ -63,9 +63,28 @@ Weaknesses
   accumulators of both its solves in registers, every limb multiplier
   registers its partial products, and the build and output stages keep
   multipliers of their own. ``make synth SYNTH_TOPS=ckd_wgt`` still ends with
-  abc stopped by the kernel on the shared build machines. Moving Z, X and the
-  accumulators into register files and running the build and output
-  multiplies on the shared units are the open steps.
+  abc stopped by the kernel on the shared build machines, so the stages were
+  synthesized as tops of their own with the same settings. Each meets
+  2.78 ns before placement with at least 698 ps of setup slack.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Top (``make synth SYNTH_TOPS=...``)
+       - Cells
+       - Registers
+     * - ckd_wgt_build
+       - 114,772
+       - 4,400
+     * - ckd_wgt_ldl
+       - 116,749
+       - 5,327
+     * - ckd_wgt_subst
+       - 334,388
+       - 16,406
+
+  Moving Z, X and the accumulators into register files and running the build
+  and output multiplies on the shared units are the open steps.
 * The ckd_wgt unit bench bounds the weight error by 2^-10 + 2^10 / λmin(An),
   a bound fitted to the reference's results over 60 seeds, not derived.
 * ckd_fint holds the LS stream for up to 13 cycles at the end of each position
