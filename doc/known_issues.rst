@@ -65,7 +65,8 @@ Weaknesses
   multipliers of their own. ``make synth SYNTH_TOPS=ckd_wgt`` still ends with
   abc stopped by the kernel on the shared build machines, so the stages were
   synthesized as tops of their own with the same settings. Each meets
-  2.78 ns before placement with at least 698 ps of setup slack.
+  2.78 ns before placement with at least 698 ps of setup slack, and together
+  they hold about 644,000 cells and 30,400 registers.
 
   .. list-table::
      :header-rows: 1
@@ -82,6 +83,9 @@ Weaknesses
      * - ckd_wgt_subst
        - 334,388
        - 16,406
+     * - ckd_wgt_out
+       - 77,943
+       - 4,259
 
   Moving Z, X and the accumulators into register files and running the build
   and output multiplies on the shared units are the open steps.
