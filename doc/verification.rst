@@ -569,10 +569,10 @@ Results
      - Value
      - Measured by
    * - Use case 1 job, descriptor fetch to record (limit 90,000)
-     - 76,881 cycles
+     - 77,438 cycles
      - ``make tb-test``, ``case_full_band_uc1``
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
-     - 8.2 %
+     - 8.1 %
      - ``make tb-test``, ``light_load``
    * - Use case 5, the job after an abort with bursts in flight against the
        same job run alone after reset
@@ -597,7 +597,7 @@ Results
      - 99.93 % lowest of 73 layers
      - ``make accuracy``
    * - ckd_wgt initiation interval (limit 32 cycles)
-     - 25 cycles
+     - 27 cycles
      - ``make unit-test``, ``dv/unit/wgt``
 
 Not yet run or written

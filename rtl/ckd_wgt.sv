@@ -28,8 +28,13 @@ module ckd_wgt
 );
 
   localparam int unsigned InFlight = 4;
-  localparam int unsigned Stages = 11;
+  localparam int unsigned Stages = 4;
+  localparam int unsigned Hops = Stages - 1;
   localparam int unsigned TagCountWidth = unsigned'($clog2(InFlight + 1));
+  localparam int unsigned ChannelSolves = 16;
+  localparam int unsigned ChannelWords = ChannelSolves * MaxAntennas;
+  localparam int unsigned ChannelSolveWidth = unsigned'($clog2(ChannelSolves));
+  localparam int unsigned ChannelWidth = $bits(cplx16_t) * MaxLayers;
 
   if (Cfg.NumAntennas > MaxAntennas || Cfg.NumLayers > MaxLayers) begin : g_size_check
     $error("ckd_wgt: the solve is built for at most four antennas and four layers");
@@ -49,11 +54,24 @@ module ckd_wgt
   logic [MaxLayers-1:0][47:0] rsrp_q;
   logic [MaxLayers-1:0][31:0] cfo_sum_q;
 
-  // stage chain: build, pivot 0, update 0, ..., pivot 3, forward, back, out
-  logic [Stages-1:0] stage_valid;
-  logic [Stages-1:0] stage_ready;
+  // stage chain: build, ldl, substitutions, out; hop n leaves stage n
+  logic [Hops-1:0] hop_valid;
+  logic [Hops-1:0] hop_ready;
+  solve_t hop_data[Hops];
   logic [Stages-1:0] stage_busy;
-  solve_t stage_data[Stages];
+
+  // channel buffer: h of each solve from the build to the forward substitution
+  logic h_write;
+  logic [1:0] h_write_row;
+  cplx16_t [MaxLayers-1:0] h_write_data;
+  logic h_read;
+  logic [1:0] h_read_row;
+  logic [ChannelWidth-1:0] h_read_data;
+  logic [ChannelSolveWidth-1:0] h_write_solve_q;
+  logic [ChannelSolveWidth-1:0] h_read_solve_q;
+  logic [ChannelSolveWidth:0] h_count_q;
+  logic h_push;
+  logic h_pop;
 
   ckd_wgt_seq #(
       .Credits(InFlight)
@@ -123,86 +141,91 @@ module ckd_wgt
       .chan_i     (chan_rsp_i),
       .cov_i      (cov_rsp_i),
       .tag_i      (tag),
-      .out_valid_o(stage_valid[0]),
-      .out_ready_i(stage_ready[1]),
-      .out_o      (stage_data[0]),
+      .out_valid_o(hop_valid[0]),
+      .out_ready_i(hop_ready[0]),
+      .out_o      (hop_data[0]),
+      .h_valid_o  (h_write),
+      .h_row_o    (h_write_row),
+      .h_o        (h_write_data),
       .busy_o     (stage_busy[0])
   );
 
-  // ldl, one pivot and one schur update per stage
-  for (genvar k = 0; k < Size; k++) begin : g_ldl
-    localparam int unsigned PivotStage = 2 * k + 1;
+  ckd_wgt_ldl u_ldl (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .job_i      (job_i),
+      .in_valid_i (hop_valid[0]),
+      .in_ready_o (hop_ready[0]),
+      .in_i       (hop_data[0]),
+      .out_valid_o(hop_valid[1]),
+      .out_ready_i(hop_ready[1]),
+      .out_o      (hop_data[1]),
+      .busy_o     (stage_busy[1])
+  );
 
-    ckd_wgt_pivot #(
-        .K(k)
-    ) u_pivot (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
-        .job_i      (job_i),
-        .in_valid_i (stage_valid[PivotStage-1]),
-        .in_ready_o (stage_ready[PivotStage]),
-        .in_i       (stage_data[PivotStage-1]),
-        .out_valid_o(stage_valid[PivotStage]),
-        .out_ready_i(stage_ready[PivotStage+1]),
-        .out_o      (stage_data[PivotStage]),
-        .busy_o     (stage_busy[PivotStage])
-    );
+  ckd_wgt_subst u_subst (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .job_i      (job_i),
+      .in_valid_i (hop_valid[1]),
+      .in_ready_o (hop_ready[1]),
+      .in_i       (hop_data[1]),
+      .out_valid_o(hop_valid[2]),
+      .out_ready_i(hop_ready[2]),
+      .out_o      (hop_data[2]),
+      .h_read_o   (h_read),
+      .h_row_o    (h_read_row),
+      .h_i        (h_read_data),
+      .busy_o     (stage_busy[2])
+  );
 
-    if (k < Size - 1) begin : g_update
-      ckd_wgt_update #(
-          .K(k)
-      ) u_update (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .flush_i    (flush_i),
-          .in_valid_i (stage_valid[PivotStage]),
-          .in_ready_o (stage_ready[PivotStage+1]),
-          .in_i       (stage_data[PivotStage]),
-          .out_valid_o(stage_valid[PivotStage+1]),
-          .out_ready_i(stage_ready[PivotStage+2]),
-          .out_o      (stage_data[PivotStage+1]),
-          .busy_o     (stage_busy[PivotStage+1])
-      );
+  ckd_ram_1r1w #(
+      .Words(ChannelWords),
+      .Width(ChannelWidth)
+  ) u_channel (
+      .clk_i    (clk_i),
+      .wr_en_i  (h_write),
+      .wr_addr_i({h_write_solve_q, h_write_row}),
+      .wr_data_i(h_write_data),
+      .rd_en_i  (h_read),
+      .rd_addr_i({h_read_solve_q, h_read_row}),
+      .rd_data_o(h_read_data)
+  );
+
+  // a solve's h is pushed as the build hands it on and popped after its last row is read
+  assign h_push = hop_valid[0] && hop_ready[0];
+  assign h_pop  = h_read && (h_read_row == 2'(MaxAntennas - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      h_write_solve_q <= '0;
+      h_read_solve_q <= '0;
+      h_count_q <= '0;
+    end else if (flush_i) begin
+      h_write_solve_q <= '0;
+      h_read_solve_q <= '0;
+      h_count_q <= '0;
+    end else begin
+      if (h_push) begin
+        h_write_solve_q <= h_write_solve_q + 1'b1;
+      end
+      if (h_pop) begin
+        h_read_solve_q <= h_read_solve_q + 1'b1;
+      end
+      h_count_q <= h_count_q + (ChannelSolveWidth + 1)'(h_push) - (ChannelSolveWidth + 1)'(h_pop);
     end
   end
-
-  ckd_wgt_forward u_forward (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .job_i      (job_i),
-      .in_valid_i (stage_valid[7]),
-      .in_ready_o (stage_ready[8]),
-      .in_i       (stage_data[7]),
-      .out_valid_o(stage_valid[8]),
-      .out_ready_i(stage_ready[9]),
-      .out_o      (stage_data[8]),
-      .busy_o     (stage_busy[8])
-  );
-
-  ckd_wgt_back u_back (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .job_i      (job_i),
-      .in_valid_i (stage_valid[8]),
-      .in_ready_o (stage_ready[9]),
-      .in_i       (stage_data[8]),
-      .out_valid_o(stage_valid[9]),
-      .out_ready_i(stage_ready[10]),
-      .out_o      (stage_data[9]),
-      .busy_o     (stage_busy[9])
-  );
 
   ckd_wgt_out u_out (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
       .job_i          (job_i),
-      .in_valid_i     (stage_valid[9]),
-      .in_ready_o     (stage_ready[10]),
-      .in_i           (stage_data[9]),
+      .in_valid_i     (hop_valid[2]),
+      .in_ready_o     (hop_ready[2]),
+      .in_i           (hop_data[2]),
       .slope_i        (slope_q),
       .rsrp_i         (rsrp_q),
       .cfo_sum_i      (cfo_sum_q),
@@ -210,16 +233,21 @@ module ckd_wgt
       .weights_ready_i(weights_ready_i),
       .weights_o      (weights_o),
       .bank_busy_i    (bank_busy_i),
-      .busy_o         (stage_busy[10])
+      .busy_o         (stage_busy[3])
   );
-
-  assign stage_valid[10] = 1'b0;
-  assign stage_data[10] = '0;
-  assign stage_ready[0] = build_ready;
 
   assign idle_o = seq_idle && !tag_valid && (stage_busy == '0);
 
 `ifndef SYNTHESIS
+  channel_buffer_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    h_push |-> h_count_q < (ChannelSolveWidth + 1)'(ChannelSolves))
+  else $error("ckd_wgt: channel buffer overrun");
+
+  channel_read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) h_read |-> h_count_q != '0)
+  else $error("ckd_wgt: channel buffer read while empty");
+
   tag_never_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_push |-> tag_ready)
   else $error("ckd_wgt: request issued without room for its tag");
