@@ -41,6 +41,7 @@ lint:
 	done
 	python3 rtl/gen/ckd_dmrs_jump_gen.py --check
 	python3 rtl/gen/ckd_tdec_twiddle_gen.py --check
+	python3 rtl/gen/ckd_wgt_ldl_gen.py --check
 
 elab:
 	mkdir -p $(BUILD)/elab

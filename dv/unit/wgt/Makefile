@@ -52,7 +52,7 @@ $(BINARY): $(SOURCES) $(MACROS) $(BENCH) | $(BUILD)
 lint:
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --top-module ckd_wgt $(SOURCES) $(MACROS)
 	slang --top ckd_wgt -Weverything $(SOURCES) $(MACROS)
-	$(PYTHON) $(RTL)/gen/ckd_wgt_ldl_gen.py --check
+	python3 $(RTL)/gen/ckd_wgt_ldl_gen.py --check
 
 # no latch, no combinational loop, no undriven or multiply driven net
 ELAB    := read_slang -D SYNTHESIS -f $(BUILD)/elab.f --top ckd_wgt; hierarchy -check -top ckd_wgt;
