@@ -29,10 +29,11 @@ module ckd_tdec
   logic plan_ready;
   logic [PointWidth-1:0] points;
   logic [16:0] gain;
-  logic [SlotCount-1:0] active;
+  logic [DigitCount-1:0] active;
+  radix_t radix[DigitCount];
   logic [LengthWidth-1:0] length[SlotCount];
   logic [PhaseWidth-1:0] step[SlotCount];
-  logic signed [PointWidth:0] increment[SlotCount];
+  logic signed [PointWidth:0] increment[DigitCount];
 
   ckd_tdec_plan u_plan (
       .clk_i      (clk_i),
@@ -42,6 +43,7 @@ module ckd_tdec
       .points_o   (points),
       .gain_o     (gain),
       .active_o   (active),
+      .radix_o    (radix),
       .length_o   (length),
       .step_o     (step),
       .increment_o(increment)
@@ -145,23 +147,23 @@ module ckd_tdec
   end
 
   // stage chain, inputs in Q4.13
-  sample_t stage_in[SlotCount+1];
-  logic [SlotCount:0] stage_valid;
+  sample_t stage_in[DigitCount+1];
+  logic [DigitCount:0] stage_valid;
 
   assign stage_in[0].i  = take_sample ? $signed({eq_i.x[0].i[15], eq_i.x[0].i, 1'b0}) : 18'sd0;
   assign stage_in[0].q  = take_sample ? $signed({eq_i.x[0].q[15], eq_i.x[0].q, 1'b0}) : 18'sd0;
   assign stage_valid[0] = 1'b1;
 
-  for (genvar slot = 0; slot < FixedThreeSlot; slot++) begin : g_stage
+  for (genvar slot = 0; slot < SlotCount; slot++) begin : g_stage
     ckd_tdec_stage #(
-        .Radix    (SlotRadix[slot]),
-        .MaxLength(SlotMaxLength[slot])
+        .Slot(slot)
     ) u_stage (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .clear_i    (clear),
         .advance_i  (advance),
         .active_i   (active[slot]),
+        .radix_i    (radix[slot]),
         .length_i   (length[slot]),
         .step_i     (step[slot]),
         .in_valid_i (stage_valid[slot]),
@@ -176,10 +178,10 @@ module ckd_tdec
       .rst_ni     (rst_ni),
       .clear_i    (clear),
       .advance_i  (advance),
-      .in_valid_i (stage_valid[FixedThreeSlot]),
-      .in_i       (stage_in[FixedThreeSlot]),
-      .out_valid_o(stage_valid[SlotCount]),
-      .out_o      (stage_in[SlotCount])
+      .in_valid_i (stage_valid[SlotCount]),
+      .in_i       (stage_in[SlotCount]),
+      .out_valid_o(stage_valid[DigitCount]),
+      .out_o      (stage_in[DigitCount])
   );
 
   // unitary scale
@@ -207,15 +209,15 @@ module ckd_tdec
       scaled_valid_q <= 1'b0;
       result_valid_q <= 1'b0;
     end else if (advance) begin
-      scaled_valid_q <= stage_valid[SlotCount];
+      scaled_valid_q <= stage_valid[DigitCount];
       result_valid_q <= scaled_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      scaled_q[0] <= stage_in[SlotCount].i * $signed({1'b0, gain});
-      scaled_q[1] <= stage_in[SlotCount].q * $signed({1'b0, gain});
+      scaled_q[0] <= stage_in[DigitCount].i * $signed({1'b0, gain});
+      scaled_q[1] <= stage_in[DigitCount].q * $signed({1'b0, gain});
       result_q.i  <= round_sat16(scaled_q[0]);
       result_q.q  <= round_sat16(scaled_q[1]);
     end
@@ -237,6 +239,7 @@ module ckd_tdec
       .clear_i      (clear),
       .points_i     (points),
       .active_i     (active),
+      .radix_i      (radix),
       .increment_i  (increment),
       .write_i      (write),
       .write_ready_o(writer_ready),

@@ -5,48 +5,61 @@ package ckd_tdec_pkg;
 
   localparam int unsigned SampleWidth = 18;
   localparam int unsigned PhaseWidth = 32;
-  localparam int unsigned LengthWidth = 11;
+  localparam int unsigned TwiddleTopWidth = 13;
+  localparam int unsigned LengthWidth = 10;
   localparam int unsigned PointWidth = 12;
   localparam int unsigned StrideWidth = 12;
-  localparam int unsigned SlotCount = 15;
-  localparam int unsigned FixedFourSlot = 0;
-  localparam int unsigned FixedThreeSlot = 14;
+  localparam int unsigned MaxPoints = 3240;
+  localparam int unsigned SinrWidth = 24;
+
+  // stages ahead of the final radix-3 point, front aligned: slot s runs stage s of the plan
+  localparam int unsigned SlotCount = 6;
+  localparam int unsigned DigitCount = SlotCount + 1;
   localparam int unsigned StageOutPosition = 9;
+  // the only stage length at or below a write position is the 3 ahead of the point
+  localparam int unsigned ShortLength = 3;
 
-  // stage order of the decomposition, first stage first
-  localparam int unsigned SlotRadix[SlotCount] = '{4, 4, 4, 4, 4, 2, 3, 3, 3, 3, 3, 5, 5, 5, 3};
-  localparam int unsigned SlotMaxLength[SlotCount] = '{
-      810,
-      192,
-      48,
-      12,
-      3,
-      405,
-      243,
-      81,
-      27,
-      9,
-      3,
-      75,
-      15,
-      3,
-      1
-  };
+  typedef logic [2:0] radix_t;
 
-  // butterfly constants, round(2^16 x)
+  // radices a slot can take, bit r - 2 for radix r
+  function automatic logic [3:0] slot_radices(int unsigned slot);
+    case (slot)
+      0: return 4'b0100;
+      5: return 4'b1010;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  // longest length of a slot over the sizes that use the bank
+  function automatic int unsigned bank_depth(int unsigned slot, int unsigned bank);
+    case (slot)
+      0: return (bank < 3) ? 810 : 0;
+      1:
+      case (bank)
+        0: return 405;
+        1: return 243;
+        2: return 192;
+        default: return 75;
+      endcase
+      2: return (bank < 2) ? 135 : 75;
+      3: return (bank < 2) ? 45 : 15;
+      4: return (bank < 2) ? 15 : 3;
+      default: return 3;
+    endcase
+  endfunction
+
+  // butterfly constants, round(2^16 x), with the sums and differences of the
+  // exact rearrangement of the radix-5 products
   localparam logic signed [17:0] Sqrt3Half = 18'sd56756;
-  localparam logic signed [17:0] Cos1 = 18'sd20252;
-  localparam logic signed [17:0] Cos2 = -18'sd53020;
+  localparam logic signed [18:0] CosDiff = 19'sd73272;
   localparam logic signed [17:0] Sin1 = 18'sd62328;
-  localparam logic signed [17:0] Sin2 = 18'sd38521;
+  localparam logic signed [17:0] SinSum = 18'sd100849;
+  localparam logic signed [17:0] SinDiff = 18'sd23807;
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
     logic signed [SampleWidth-1:0] i;
   } sample_t;
-
-  localparam int unsigned MaxPoints = 3240;
-  localparam int unsigned SinrWidth = 24;
 
   // one data symbol or one tag-only transfer, in input order
   typedef struct packed {
@@ -66,21 +79,10 @@ package ckd_tdec_pkg;
     logic last_of_job;
   } out_record_t;
 
-  // shift right then sat to the sample width; the caller has added the rounding half
-  function automatic logic signed [SampleWidth-1:0] shift_sat(logic signed [39:0] value,
-                                                              int unsigned shift);
-    logic signed [39:0] rounded;
-    rounded = value >>> shift;
-    if (rounded > 40'sd131071) begin
-      return 18'sd131071;
-    end else if (rounded < -40'sd131072) begin
-      return -18'sd131072;
-    end
-    return $signed(rounded[SampleWidth-1:0]);
-  endfunction
-
-  function automatic logic signed [39:0] half(int unsigned shift);
-    return 40'sd1 <<< (shift - 1);
+  function automatic bit has_radix(int unsigned slot, int unsigned radix);
+    logic [3:0] radices;
+    radices = slot_radices(slot);
+    return (radix >= 2) && (radix <= 5) && radices[radix-2];
   endfunction
 
   function automatic int unsigned butterfly_latency(int unsigned radix);
@@ -89,6 +91,28 @@ package ckd_tdec_pkg;
       5: return 4;
       default: return 1;
     endcase
+  endfunction
+
+  // words of a bank RAM: banks over 1 kbit are whole 128-word register-file
+  // macros, so the wrapper leaves no rows in flops
+  function automatic int unsigned bank_words(int unsigned depth);
+    if (depth * (2 * SampleWidth) <= 1024) begin
+      return (depth < 2) ? 2 : depth;
+    end
+    return ((depth + 127) / 128) * 128;
+  endfunction
+
+  // rnd(value, shift) saturated to the sample width
+  function automatic logic signed [SampleWidth-1:0] round_sat(logic signed [39:0] value,
+                                                              int unsigned shift);
+    logic signed [39:0] rounded;
+    rounded = (value + (40'sd1 <<< (shift - 1))) >>> shift;
+    if (rounded > 40'sd131071) begin
+      return 18'sd131071;
+    end else if (rounded < -40'sd131072) begin
+      return -18'sd131072;
+    end
+    return $signed(rounded[SampleWidth-1:0]);
   endfunction
 
 endpackage

@@ -80,9 +80,7 @@ module ckd_tdec_point
 
   sample_t butterfly_y[Radix];
 
-  ckd_tdec_bfly #(
-      .Radix(Radix)
-  ) u_bfly (
+  ckd_tdec_bfly3 u_bfly (
       .clk_i(clk_i),
       .en_i (advance_i),
       .x_i  (group_q),

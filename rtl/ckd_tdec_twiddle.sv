@@ -1,0 +1,80 @@
+module ckd_tdec_twiddle
+  import ckd_tdec_pkg::*;
+  import ckd_tdec_twiddle_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          en_i,
+    input  logic    [TwiddleTopWidth-1:0] theta_i,
+    output sample_t                       twiddle_o
+);
+
+  localparam int unsigned IndexWidth = 12;
+  localparam int unsigned OctantWidth = 10;
+  localparam int unsigned AddrWidth = $clog2(PairEntries);
+
+  // 4,096-step index, rounded from the top 13 phase bits
+  logic [TwiddleTopWidth-1:0] theta_q;
+  logic [IndexWidth-1:0] index;
+  logic [OctantWidth-1:0] offset;
+
+  assign index  = theta_q[TwiddleTopWidth-1:1] + IndexWidth'(theta_q[0]);
+  assign offset = index[OctantWidth-1:0];
+
+  // octant fold: past 512 the pair is read at 1024 - k and swapped
+  logic [AddrWidth-1:0] addr_q;
+  logic swap_q;
+  logic [1:0] quadrant_q;
+  logic [1:0] quadrant_read_q;
+  logic swap_read_q;
+  logic [2*SineWidth-1:0] pair_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      theta_q <= theta_i;
+
+      quadrant_q <= index[IndexWidth-1:OctantWidth];
+      swap_q <= offset > OctantWidth'(PairEntries - 1);
+      addr_q <= (offset > OctantWidth'(PairEntries - 1)) ?
+          AddrWidth'(11'd1024 - {1'b0, offset}) : offset;
+
+      quadrant_read_q <= quadrant_q;
+      swap_read_q <= swap_q;
+      pair_q <= Pair[addr_q];
+    end
+  end
+
+  // quadrant signs, sin(i) from T[k] and cos(i) from T[1024 - k]
+  logic signed [SampleWidth-1:0] low;
+  logic signed [SampleWidth-1:0] high;
+
+  assign low = $signed(
+      {1'b0, swap_read_q ? pair_q[2*SineWidth-1:SineWidth] : pair_q[SineWidth-1:0]}
+  );
+  assign high = $signed(
+      {1'b0, swap_read_q ? pair_q[SineWidth-1:0] : pair_q[2*SineWidth-1:SineWidth]}
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      case (quadrant_read_q)
+        2'd0: begin
+          twiddle_o.q <= low;
+          twiddle_o.i <= high;
+        end
+        2'd1: begin
+          twiddle_o.q <= high;
+          twiddle_o.i <= -low;
+        end
+        2'd2: begin
+          twiddle_o.q <= -low;
+          twiddle_o.i <= -high;
+        end
+        default: begin
+          twiddle_o.q <= -high;
+          twiddle_o.i <= low;
+        end
+      endcase
+    end
+  end
+
+endmodule
