@@ -21,7 +21,7 @@ module ckd_tdec_plan
 
   typedef logic [BoundWidth-1:0] bound_t;
 
-  // size table, registered; only flops see the job
+  // size table, registered
   logic [8:0] prbs_q;
   size_t size_q;
   logic [SettleWidth-1:0] settle_q;
@@ -42,7 +42,8 @@ module ckd_tdec_plan
     end
   end
 
-  assign ready_o = size_q.valid && (settle_q == SettleWidth'(SettleCycles));
+  // a new size closes the input in the cycle it arrives
+  assign ready_o = size_q.valid && (settle_q == SettleWidth'(SettleCycles)) && (prbs_q == prbs_i);
 
   // radix of each slot: the fixed 4, 4s, a 2, 3s, then 5s
   bound_t fours_q;

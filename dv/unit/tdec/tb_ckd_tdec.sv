@@ -52,6 +52,7 @@ module tb_ckd_tdec;
   int unsigned valid_percent;
   int unsigned ready_percent;
   int unsigned reset_abort;
+  int unsigned gap;
   int stim_fd;
   int out_fd;
   string stim_path;
@@ -115,7 +116,7 @@ module tb_ckd_tdec;
       eq_valid <= 1'b0;
       eq_data  <= '0;
     end else if (!eq_valid || eq_ready) begin
-      if (sending && sent < transfer_count && sent < abort_after &&
+      if (sending && sent < transfer_count &&
           (full_rate != 0 || ($urandom % 100) < valid_percent)) begin
         eq_valid <= 1'b1;
         eq_data  <= payload(transfers[sent], job_index);
@@ -181,16 +182,17 @@ module tb_ckd_tdec;
     end
     code = $fscanf(
         stim_fd,
-        "%d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d",
         job_index,
         prbs,
         abort_after,
         full_rate,
         valid_percent,
         ready_percent,
-        reset_abort
+        reset_abort,
+        gap
     );
-    if (code != 7) begin
+    if (code != 8) begin
       $display("ERROR unparsed job line");
       failed = 1'b1;
       return;
@@ -239,23 +241,26 @@ module tb_ckd_tdec;
     out_ready = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    gap = 1;
     forever begin
+      bit start_at_once;
+      // a job after a zero gap takes the new size and offers data at the next edge
+      start_at_once = (gap == 0);
       read_job(more);
       if (!more) break;
-      @(posedge clk);
+      if (!start_at_once) @(posedge clk);
       job.prb_count <= prb_t'(prbs);
       sent = 0;
       out_samples = 0;
       out_transfers = 0;
       first_in_cycle = 0;
       job_done = 1'b0;
-      repeat (2) @(posedge clk);
+      if (!start_at_once) repeat (2) @(posedge clk);
       sending = 1'b1;
       start   = cycle;
       if (abort_after < transfer_count) begin
+        // the flush or reset meets the input still offering data
         wait (sent >= abort_after);
-        repeat (5) @(posedge clk);
-        sending = 1'b0;
         @(negedge clk);
         if (reset_abort != 0) begin
           rst_n = 1'b0;
@@ -264,11 +269,13 @@ module tb_ckd_tdec;
             $display("ERROR job %0d: handshake active in reset", job_index);
             failed = 1'b1;
           end
-          rst_n = 1'b1;
+          sending = 1'b0;
+          rst_n   = 1'b1;
         end else begin
           flush = 1'b1;
           @(negedge clk);
-          flush = 1'b0;
+          sending = 1'b0;
+          flush   = 1'b0;
         end
         if (!idle) begin
           $display("ERROR job %0d: not idle after the abort", job_index);
@@ -283,10 +290,12 @@ module tb_ckd_tdec;
           break;
         end
         sending = 1'b0;
-        repeat (2) @(posedge clk);
-        if (!idle) begin
-          $display("ERROR job %0d: not idle after its last transfer", job_index);
-          failed = 1'b1;
+        if (gap != 0) begin
+          repeat (2) @(posedge clk);
+          if (!idle) begin
+            $display("ERROR job %0d: not idle after its last transfer", job_index);
+            failed = 1'b1;
+          end
         end
         if (full_rate != 0) begin
           $fdisplay(out_fd, "rate %0d %0d %0d %0d %0d", job_index, out_samples,

@@ -1,173 +1,26 @@
 #!/usr/bin/env python3
-"""Bit-exact reference of the ckd_tdec IDFT, written from the numerics chapter."""
+"""Stimulus and expected output of the ckd_tdec unit bench, from the model's transform decoder."""
 
 import argparse
 import math
+import pathlib
 import random
 import sys
 
 import numpy as np
 
-WIDTH = 18
-PHASE_BITS = 32
-INDEX_BITS = 12
-TABLE_SCALE = 1 << 16
-K3 = round(TABLE_SCALE * math.sqrt(3) / 2)
-C1 = round(TABLE_SCALE * math.cos(2 * math.pi / 5))
-C2 = round(TABLE_SCALE * math.cos(4 * math.pi / 5))
-S1 = round(TABLE_SCALE * math.sin(2 * math.pi / 5))
-S2 = round(TABLE_SCALE * math.sin(4 * math.pi / 5))
-SINE = [round(TABLE_SCALE * math.sin(math.pi * k / 2048)) for k in range(1025)]
-VARIABLE_SLOTS = [4, 4, 4, 4, 2, 3, 3, 3, 3, 3, 5, 5, 5]
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
-
-def rnd(x, s):
-    return x if s == 0 else (x + (1 << (s - 1))) >> s
-
-
-def sat(x, n):
-    return max(-(1 << (n - 1)), min((1 << (n - 1)) - 1, x))
-
-
-def smooth(n):
-    for p in (2, 3, 5):
-        while n % p == 0:
-            n //= p
-    return n == 1
-
-
-def factors(prbs):
-    counts = {}
-    for p in (2, 3, 5):
-        counts[p] = 0
-        while prbs % p == 0:
-            prbs //= p
-            counts[p] += 1
-    return counts[2], counts[3], counts[5]
-
-
-def plan(prbs):
-    """Active stages in order as (radix, length, stride)."""
-    a, b, c = factors(prbs)
-    need = {4: a // 2, 2: a % 2, 3: b, 5: c}
-    used = {4: 0, 2: 0, 3: 0, 5: 0}
-    radices = [4]
-    for radix in VARIABLE_SLOTS:
-        if used[radix] < need[radix]:
-            used[radix] += 1
-            radices.append(radix)
-    radices.append(3)
-    size = 12 * prbs
-    stages = []
-    stride = 1
-    for radix in radices:
-        length = size // (stride * radix)
-        stages.append((radix, length, stride))
-        stride *= radix
-    return stages
-
-
-def step(prbs):
-    return round(2**PHASE_BITS / (12 * prbs))
-
-
-def gain(prbs):
-    stages = plan(prbs)
-    return round(2**15 * 2 ** len(stages) / math.sqrt(12 * prbs))
-
-
-def csat(re, im, shift):
-    return (sat(rnd(re, shift), WIDTH), sat(rnd(im, shift), WIDTH))
-
-
-def butterfly(radix, x):
-    if radix == 2:
-        (ar, ai), (br, bi) = x
-        return [csat(ar + br, ai + bi, 1), csat(ar - br, ai - bi, 1)]
-    if radix == 4:
-        (x0r, x0i), (x1r, x1i), (x2r, x2i), (x3r, x3i) = x
-        ar, ai = x0r + x2r, x0i + x2i
-        br, bi = x0r - x2r, x0i - x2i
-        cr, ci = x1r + x3r, x1i + x3i
-        dr, di = x1r - x3r, x1i - x3i
-        return [csat(ar + cr, ai + ci, 1), csat(br - di, bi + dr, 1),
-                csat(ar - cr, ai - ci, 1), csat(br + di, bi - dr, 1)]
-    if radix == 3:
-        (x0r, x0i), (x1r, x1i), (x2r, x2i) = x
-        sr, si = x1r + x2r, x1i + x2i
-        dr, di = x1r - x2r, x1i - x2i
-        tr = (x0r << 16) - (sr << 15)
-        ti = (x0i << 16) - (si << 15)
-        ur, ui = dr * K3, di * K3
-        return [csat(x0r + sr, x0i + si, 1), csat(tr - ui, ti + ur, 17),
-                csat(tr + ui, ti - ur, 17)]
-    (x0r, x0i), (x1r, x1i), (x2r, x2i), (x3r, x3i), (x4r, x4i) = x
-    a1r, a1i = x1r + x4r, x1i + x4i
-    a2r, a2i = x2r + x3r, x2i + x3i
-    b1r, b1i = x1r - x4r, x1i - x4i
-    b2r, b2i = x2r - x3r, x2i - x3i
-    r1r = (x0r << 16) + C1 * a1r + C2 * a2r
-    r1i = (x0i << 16) + C1 * a1i + C2 * a2i
-    r2r = (x0r << 16) + C2 * a1r + C1 * a2r
-    r2i = (x0i << 16) + C2 * a1i + C1 * a2i
-    i1r, i1i = S1 * b1r + S2 * b2r, S1 * b1i + S2 * b2i
-    i2r, i2i = S2 * b1r - S1 * b2r, S2 * b1i - S1 * b2i
-    return [csat(x0r + a1r + a2r, x0i + a1i + a2i, 1),
-            csat(r1r - i1i, r1i + i1r, 17), csat(r2r - i2i, r2i + i2r, 17),
-            csat(r2r + i2i, r2i - i2r, 17), csat(r1r + i1i, r1i - i1r, 17)]
-
-
-def table(index):
-    quadrant, k = index >> 10, index & 1023
-    value = SINE[k] if quadrant in (0, 2) else SINE[1024 - k]
-    return value if quadrant < 2 else -value
-
-
-def twiddle(theta):
-    index = ((theta + (1 << 19)) >> 20) & 4095
-    return table((index + 1024) & 4095), table(index)
-
-
-def rotate(y, w):
-    (yr, yi), (wc, ws) = y, w
-    return csat(yr * wc - yi * ws, yr * ws + yi * wc, 16)
+import tdec  # noqa: E402
 
 
 def idft(prbs, samples):
     """samples: list of (i, q) Q3.12 integers in subcarrier order."""
-    size = 12 * prbs
-    assert len(samples) == size
-    data = [(2 * i, 2 * q) for i, q in samples]
-    u = step(prbs)
-    stages = plan(prbs)
-    for radix, length, stride in stages:
-        v = (stride * u) % 2**PHASE_BITS
-        span = radix * length
-        rotations = [[twiddle((m * j * v) % 2**PHASE_BITS) for j in range(length)]
-                     for m in range(radix)]
-        for base in range(0, size, span):
-            for j in range(length):
-                x = [data[base + k * length + j] for k in range(radix)]
-                y = butterfly(radix, x)
-                for m in range(radix):
-                    data[base + m * length + j] = rotate(y[m], rotations[m][j])
-    g = gain(prbs)
-    out = [None] * size
-    for t in range(size):
-        rest, n = t, 0
-        for radix, length, stride in stages:
-            digit, rest = divmod(rest, length)
-            n += digit * stride
-        yr, yi = data[t]
-        out[n] = (sat(rnd(yr * g, 16), 16), sat(rnd(yi * g, 16), 16))
-    return out
-
-
-def error_db(prbs, samples, out):
-    x = np.array([complex(i, q) for i, q in samples]) / 4096
-    ref = np.fft.ifft(x) * math.sqrt(len(x))
-    got = np.array([complex(i, q) for i, q in out]) / 4096
-    return 10 * math.log10(np.mean(np.abs(got - ref) ** 2) / 1.0 + 1e-30)
+    assert len(samples) == 12 * prbs
+    xr = np.array([i for i, _ in samples], dtype=np.int64)
+    xi = np.array([q for _, q in samples], dtype=np.int64)
+    yr, yi = tdec.idft(xr, xi)
+    return [(int(r), int(i)) for r, i in zip(yr, yi)]
 
 
 def qam_symbol(rng, size, scale=1.0):
@@ -178,13 +31,21 @@ def qam_symbol(rng, size, scale=1.0):
 
 
 ERROR_BOUND_DB = -55.0
-SMOOTH = [n for n in range(1, 274) if smooth(n)]
+SIZES = [n for n in range(1, 274) if tdec.factor(n) is not None]
 
 
 def make_jobs(seed):
-    """Each job: prbs, abort_after, full_rate, valid and ready percent, transfers."""
+    """Each job: prbs, abort point, full rate, valid and ready percent, reset, gap, transfers.
+
+    The abort point is the transfer count after which the job is flushed or, with reset set,
+    reset; None runs the job to its end. A gap of 0 starts the next job in the cycle after this
+    one ends, with the new size.
+    """
     rng = random.Random(seed)
     jobs = []
+
+    def job(prbs, rows, abort=None, full_rate=0, valid=100, ready=100, reset=0, gap=1):
+        jobs.append((prbs, abort, full_rate, valid, ready, reset, gap, rows))
 
     def symbol_transfers(samples, symbol, sinr, last_of_job):
         rows = []
@@ -196,12 +57,11 @@ def make_jobs(seed):
     def marker(symbol, last_of_symbol, last_of_job):
         return (0, last_of_symbol, last_of_job, symbol, 0, rng.randrange(-99, 99), 0)
 
-    for prbs in SMOOTH:
-        count = 1 if prbs % 5 else rng.choice((2, 3))
+    def symbols(prbs, count, markers=True):
         rows = []
         symbol = rng.randrange(0, 3)
         for number in range(count):
-            if number and rng.random() < 0.5:
+            if markers and number and rng.random() < 0.3:
                 rows.append(marker(symbol, 1, 0))
                 symbol += 1
             sinr = rng.randrange(1 << 24)
@@ -209,40 +69,53 @@ def make_jobs(seed):
             rows += symbol_transfers(qam_symbol(rng, 12 * prbs, scale), symbol, sinr,
                                      number == count - 1)
             symbol += 1
-        jobs.append((prbs, None, 0, rng.choice((50, 80, 100)), rng.choice((40, 70, 100)), rows))
+        return rows
+
+    # every size in random order, most starting in the cycle after the previous job ends
+    order = SIZES[:]
+    rng.shuffle(order)
+    for prbs in order:
+        count = rng.choice((1, 2, 3)) if prbs <= 64 else rng.choice((1, 2))
+        job(prbs, symbols(prbs, count), valid=rng.choice((50, 80, 100)),
+            ready=rng.choice((40, 70, 100)), gap=rng.choice((0, 0, 1)))
 
     # throughput, full rate in and out
-    for prbs in (1, 2, 5, 270):
+    for prbs in (1, 2, 5, 256, 270):
         rows = []
-        for symbol in range(4):
-            rows += symbol_transfers(qam_symbol(rng, 12 * prbs), symbol, 77, symbol == 3)
-        jobs.append((prbs, None, 1, 100, 100, rows))
+        for symbol in range(3):
+            rows += symbol_transfers(qam_symbol(rng, 12 * prbs), symbol, 77, symbol == 2)
+        job(prbs, rows, full_rate=1)
 
     # saturated input, a flat spectrum and full-scale extremes
     rows = symbol_transfers([(32767, 32767)] * 48, 3, 5, False)
     rows += symbol_transfers([(-32768, 32767)] * 48, 4, 5, False)
     rows += symbol_transfers([(rng.choice((-32768, 32767)), rng.choice((-32768, 32767)))
                               for _ in range(48)], 5, 5, True)
-    jobs.append((4, None, 0, 60, 60, rows))
+    job(4, rows, valid=60, ready=60)
 
     # a job with no data, and one whose last transfer is a tag-only one
-    jobs.append((10, None, 0, 100, 100, [marker(13, 1, 1)]))
+    job(10, [marker(13, 1, 1)])
     rows = symbol_transfers(qam_symbol(rng, 36), 1, 9, False)
     rows.append((0, 0, 0, 2, 0, 5, 5))
     rows.append(marker(2, 1, 0))
     rows += symbol_transfers(qam_symbol(rng, 36), 3, 9, False)
     rows.append(marker(4, 1, 1))
-    jobs.append((3, None, 0, 70, 70, rows))
+    job(3, rows, valid=70, ready=70)
 
-    # a job flushed in flight, then the same size again
-    rows = []
-    for symbol in range(3):
-        rows += symbol_transfers(qam_symbol(rng, 180), symbol, 1, symbol == 2)
-    jobs.append((15, 250, 0, 90, 90, rows))
-    jobs.append((15, None, 0, 90, 90, rows))
-    # the same with a reset in mid-traffic
-    jobs.append((15, 400, 0, 90, 90, rows, 1))
-    jobs.append((15, None, 0, 90, 90, rows))
+    # flush inside a symbol, then reset in mid-traffic, each followed by a clean run of the
+    # same job that starts in the first cycle after the flush or reset
+    aborted = [1, 270] + rng.sample(SIZES[1:-1], 6)
+    for number, prbs in enumerate(aborted):
+        rows = symbols(prbs, 2, markers=False)
+        size = 12 * prbs
+        while True:
+            point = rng.randrange(1, len(rows))
+            if point % size:
+                break
+        valid, ready = rng.choice((60, 90, 100)), rng.choice((30, 60, 100))
+        reset = int(number % 3 == 2)
+        job(prbs, rows, abort=point, valid=valid, ready=ready, reset=reset, gap=0)
+        job(prbs, rows, valid=valid, ready=ready)
     return jobs
 
 
@@ -268,10 +141,10 @@ def generate(seed, stim, expect):
     jobs = make_jobs(seed)
     with open(stim, "w") as stim_file, open(expect, "w") as expect_file:
         for index, job in enumerate(jobs):
-            prbs, abort_after, full_rate, valid, ready, rows = job[:6]
-            reset = job[6] if len(job) > 6 else 0
+            prbs, abort_after, full_rate, valid, ready, reset, gap, rows = job
             limit = len(rows) if abort_after is None else abort_after
-            stim_file.write(f"job {index} {prbs} {limit} {full_rate} {valid} {ready} {reset}\n")
+            stim_file.write(f"job {index} {prbs} {limit} {full_rate} {valid} {ready} {reset} "
+                            f"{gap}\n")
             for row in rows:
                 stim_file.write("t " + " ".join(str(v) for v in row) + "\n")
             stim_file.write("end\n")
@@ -336,6 +209,14 @@ def check(stim, expect, got):
                 print(f"FAIL: job {index} N={prbs} error {err:.1f} dB above {ERROR_BOUND_DB} dB")
                 failures += 1
     print(f"worst error against numpy.fft: {worst:.1f} dB (bound {ERROR_BOUND_DB} dB)")
+    # every size must have run to its end with data
+    ran = {prbs for index, prbs, rows in jobs
+           if any(h[1] == "1" for h in got_by_job.get(str(index), []))}
+    missing = [prbs for prbs in SIZES if prbs not in ran]
+    print(f"{len(SIZES) - len(missing)} of {len(SIZES)} transform sizes ran to their end")
+    if missing:
+        print(f"FAIL: sizes without a complete job: {missing}")
+        failures += 1
     if worst == -1e9:
         print("FAIL: no symbol was checked against numpy.fft")
         failures += 1
@@ -362,8 +243,6 @@ def make_jobs_from_stim(stim):
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
-    sweep = sub.add_parser("error")
-    sweep.add_argument("--seed", type=int, default=1)
     gen = sub.add_parser("gen")
     gen.add_argument("--seed", type=int, default=1)
     gen.add_argument("--stim", required=True)
@@ -376,17 +255,7 @@ def main():
     if args.command == "gen":
         generate(args.seed, args.stim, args.expect)
         return 0
-    if args.command == "check":
-        return check(args.stim, args.expect, args.got)
-    rng = random.Random(args.seed)
-    worst = -1e9
-    for prbs in SMOOTH:
-        samples = qam_symbol(rng, 12 * prbs)
-        err = error_db(prbs, samples, idft(prbs, samples))
-        worst = max(worst, err)
-        print(prbs, [s[0] for s in plan(prbs)], f"{err:.1f}")
-    print("worst", worst)
-    return 0
+    return check(args.stim, args.expect, args.got)
 
 
 if __name__ == "__main__":
