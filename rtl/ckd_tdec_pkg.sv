@@ -48,10 +48,10 @@ package ckd_tdec_pkg;
     endcase
   endfunction
 
-  // butterfly constants, round(2^16 x), with the sums and differences of the
-  // exact rearrangement of the radix-5 products
+  // butterfly constants, round(2^16 x), and the sums and differences that the
+  // exact rearrangement of the radix-5 products takes
   localparam logic signed [17:0] Sqrt3Half = 18'sd56756;
-  localparam logic signed [18:0] CosDiff = 19'sd73272;
+  localparam logic signed [17:0] CosHalfDiff = 18'sd36636;
   localparam logic signed [17:0] Sin1 = 18'sd62328;
   localparam logic signed [17:0] SinSum = 18'sd100849;
   localparam logic signed [17:0] SinDiff = 18'sd23807;
@@ -60,6 +60,13 @@ package ckd_tdec_pkg;
     logic signed [SampleWidth-1:0] q;
     logic signed [SampleWidth-1:0] i;
   } sample_t;
+
+  // cos, s - c and c + s of a twiddle, the operands of a three-multiply rotation
+  typedef struct packed {
+    logic signed [SampleWidth-1:0] cosine;
+    logic signed [SampleWidth:0]   difference;
+    logic signed [SampleWidth:0]   sum;
+  } twiddle_t;
 
   // one data symbol or one tag-only transfer, in input order
   typedef struct packed {
@@ -87,8 +94,7 @@ package ckd_tdec_pkg;
 
   function automatic int unsigned butterfly_latency(int unsigned radix);
     case (radix)
-      3: return 3;
-      5: return 4;
+      3, 5: return 2;
       default: return 1;
     endcase
   endfunction

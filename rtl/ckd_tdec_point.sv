@@ -78,14 +78,37 @@ module ckd_tdec_point
     end
   end
 
+  sample_t butterfly_x[5];
+  sample_t products_y[5];
   sample_t butterfly_y[Radix];
 
-  ckd_tdec_bfly3 u_bfly (
-      .clk_i(clk_i),
-      .en_i (advance_i),
-      .x_i  (group_q),
-      .y_o  (butterfly_y)
+  always_comb begin
+    butterfly_x = '{default: '0};
+    for (int unsigned index = 0; index < Radix; index++) begin
+      butterfly_x[index] = group_q[index];
+    end
+  end
+
+  ckd_tdec_bfly #(
+      .HasTwo  (1'b0),
+      .HasThree(1'b1),
+      .HasFour (1'b0),
+      .HasFive (1'b0)
+  ) u_bfly (
+      .clk_i  (clk_i),
+      .en_i   (advance_i),
+      .radix_i(radix_t'(Radix)),
+      .x_i    (butterfly_x),
+      .y_o    (products_y)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      for (int unsigned index = 0; index < Radix; index++) begin
+        butterfly_y[index] <= products_y[index];
+      end
+    end
+  end
 
   // serialize the results
   sample_t result_q[2];

@@ -24,12 +24,14 @@ module ckd_tdec_stage
   localparam int unsigned Banks = HasFive ? 4 : (HasFour ? 3 : (HasThree ? 2 : 1));
   localparam int unsigned MaxLength = bank_depth(Slot, 0);
   localparam int unsigned IndexWidth = $clog2(MaxLength);
-  localparam int unsigned MaxWrite = HasFive ? 6 : (HasThree ? 5 : 3);
-  localparam int unsigned MinWrite = (HasTwo || HasFour) ? 3 : (HasThree ? 5 : 6);
-  localparam int unsigned ThetaPosition = 3;
-  localparam int unsigned MultiplyPosition = 7;
-  localparam int unsigned OutPosition = StageOutPosition;
-  localparam int unsigned ShortIndexWidth = $clog2(ShortLength);
+  localparam int unsigned MaxWrite = (HasThree || HasFive) ? 4 : 3;
+  localparam int unsigned MinWrite = (HasTwo || HasFour) ? 3 : 4;
+  localparam int unsigned ForwardPosition = 2 + ShortLength;
+  localparam int unsigned InputDepth = (MaxWrite > ForwardPosition) ? MaxWrite : ForwardPosition;
+  localparam int unsigned TwiddleLatency = 4;
+  localparam int unsigned MultiplyPosition = MaxWrite + 1;
+  localparam int unsigned ThetaPosition = MultiplyPosition - TwiddleLatency;
+  localparam int unsigned OutPosition = MultiplyPosition + 2;
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [2:0] phase_t;
@@ -94,13 +96,7 @@ module ckd_tdec_stage
   // tag and input pipeline
   tag_t tag_q[1:MaxWrite];
   logic [OutPosition:MaxWrite+1] valid_q;
-  sample_t x_q[1:MaxWrite];
-  // out_ok is read at the output only
-  /* verilator lint_off UNUSEDSIGNAL */
-  tag_t write_tag;
-  tag_t theta_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  sample_t write_input;
+  sample_t x_q[1:InputDepth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,27 +124,42 @@ module ckd_tdec_stage
   always_ff @(posedge clk_i) begin
     if (step_on) begin
       x_q[1] <= in_i;
-      for (int unsigned position = 2; position <= MaxWrite; position++) begin
+      for (int unsigned position = 2; position <= InputDepth; position++) begin
         x_q[position] <= x_q[position-1];
       end
     end
   end
 
+  // tags at the write position and the two before it
+  // out_ok is read at the output only
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t write_tag;
+  tag_t result_read_tag;
+  tag_t result_load_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sample_t write_input;
+
   always_comb begin
-    write_tag   = tag_q[MaxWrite];
+    write_tag = tag_q[MaxWrite];
     write_input = x_q[MaxWrite];
+    result_read_tag = tag_q[MaxWrite-2];
+    result_load_tag = tag_q[MaxWrite-1];
     for (int unsigned position = MinWrite; position < MaxWrite; position++) begin
       if (write_position == position_t'(position)) begin
-        write_tag   = tag_q[position];
+        write_tag = tag_q[position];
         write_input = x_q[position];
+        result_read_tag = tag_q[position-2];
+        result_load_tag = tag_q[position-1];
       end
     end
   end
 
-  // delay banks, bank b holds input phase b and then result b + 1
-  sample_t bank_q[Banks];
-  sample_t result[5];
-  sample_t short_result_q[Banks][ShortLength];
+  // Delay banks: bank b holds input phase b and then result b + 1, both written at the write
+  // position. In a short stage (length 3) the results are read back two positions before the
+  // write position instead of at the input, and the input of the last bank is taken from the
+  // input pipeline, because neither is in its bank yet when the input tag needs it.
+  sample_t bank_q  [  Banks];
+  sample_t result_q[Banks+1];
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     localparam phase_t BankPhase = phase_t'(bank);
@@ -156,30 +167,32 @@ module ckd_tdec_stage
     localparam int unsigned AddrWidth = $clog2(Words);
 
     logic used;
-    logic read;
+    logic forwarded;
+    logic input_read;
+    logic result_read;
     logic load;
     logic write;
-    logic [AddrWidth-1:0] write_addr;
+    logic [AddrWidth-1:0] read_addr;
     sample_t write_data;
     sample_t read_data;
 
     assign used = BankPhase < last_phase;
+    assign forwarded = short_stage && (BankPhase == last_phase - 1'b1);
 
     always_comb begin
       if (short_stage) begin
-        read = tag_in.valid && (tag_in.phase == last_phase);
-        load = tag_q[1].valid && (tag_q[1].phase == last_phase);
-        write = tag_in.valid && (tag_in.phase == BankPhase);
-        write_addr = AddrWidth'(tag_in.index);
-        write_data = in_i;
+        input_read = tag_in.valid && (tag_in.phase == last_phase) && !forwarded;
+        result_read = result_read_tag.valid && (result_read_tag.phase == BankPhase);
+        load = (tag_q[1].valid && (tag_q[1].phase == last_phase) && !forwarded) ||
+            (result_load_tag.valid && (result_load_tag.phase == BankPhase));
       end else begin
-        read = tag_in.valid && ((tag_in.phase == BankPhase) || (tag_in.phase == last_phase));
+        input_read = tag_in.valid && ((tag_in.phase == BankPhase) || (tag_in.phase == last_phase));
+        result_read = 1'b0;
         load = tag_q[1].valid && ((tag_q[1].phase == BankPhase) || (tag_q[1].phase == last_phase));
-        write = write_tag.valid &&
-            ((write_tag.phase == BankPhase) || (write_tag.phase == last_phase));
-        write_addr = AddrWidth'(write_tag.index);
-        write_data = (write_tag.phase == last_phase) ? result[bank+1] : write_input;
       end
+      write = write_tag.valid && ((write_tag.phase == BankPhase) || (write_tag.phase == last_phase));
+      read_addr = result_read ? AddrWidth'(result_read_tag.index) : AddrWidth'(tag_in.index);
+      write_data = (write_tag.phase == last_phase) ? result_q[bank+1] : write_input;
     end
 
     ckd_ram_1r1w #(
@@ -188,10 +201,10 @@ module ckd_tdec_stage
     ) u_ram (
         .clk_i    (clk_i),
         .wr_en_i  (step_on && used && write),
-        .wr_addr_i(write_addr),
+        .wr_addr_i(AddrWidth'(write_tag.index)),
         .wr_data_i(write_data),
-        .rd_en_i  (step_on && used && read),
-        .rd_addr_i(AddrWidth'(tag_in.index)),
+        .rd_en_i  (step_on && used && (input_read || result_read)),
+        .rd_addr_i(read_addr),
         .rd_data_o(read_data)
     );
 
@@ -199,116 +212,64 @@ module ckd_tdec_stage
       if (step_on && used && load) begin
         bank_q[bank] <= read_data;
       end
-      if (step_on && used && short_stage && write_tag.valid && (write_tag.phase == last_phase)) begin
-        short_result_q[bank][ShortIndexWidth'(write_tag.index)] <= result[bank+1];
-      end
     end
 
 `ifndef SYNTHESIS
+    one_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      step_on && used |-> !(input_read && result_read))
+    else $error("ckd_tdec_stage: two reads of bank %0d in one cycle", bank);
+
     index_in_bank :
     assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-      step_on && used && (read || write) |->
-        (32'(tag_in.index) < Words) && (32'(write_tag.index) < Words))
+      step_on && used && write |-> (32'(write_tag.index) < Words))
     else $error("ckd_tdec_stage: index past the depth of bank %0d", bank);
 `endif
   end
 
-  // butterflies, only the job's radix is clocked
+  // butterfly, with the current input as x(R-1)
   sample_t current;
-  sample_t radix4_y[4];
-  sample_t radix3_y[3];
-  sample_t radix5_y[5];
+  sample_t butterfly_x[5];
+  sample_t butterfly_y[5];
 
   assign current = x_q[2];
 
-  if (HasTwo || HasFour) begin : g_radix4
-    sample_t x[4];
-    logic two;
-
-    assign two = (radix_i == radix_t'(2));
-
-    always_comb begin
-      x[0] = bank_q[0];
-      x[1] = two ? current : bank_q[1%Banks];
-      x[2] = two ? '0 : bank_q[2%Banks];
-      x[3] = two ? '0 : current;
-    end
-
-    ckd_tdec_bfly4 u_bfly (
-        .clk_i(clk_i),
-        .en_i (step_on && (radix_i == radix_t'(4) || two)),
-        .x_i  (x),
-        .y_o  (radix4_y)
-    );
-  end else begin : g_no_radix4
-    assign radix4_y = '{default: '0};
-  end
-
-  if (HasThree) begin : g_radix3
-    sample_t x[3];
-
-    always_comb begin
-      x[0] = bank_q[0];
-      x[1] = bank_q[1%Banks];
-      x[2] = current;
-    end
-
-    ckd_tdec_bfly3 u_bfly (
-        .clk_i(clk_i),
-        .en_i (step_on && (radix_i == radix_t'(3))),
-        .x_i  (x),
-        .y_o  (radix3_y)
-    );
-  end else begin : g_no_radix3
-    assign radix3_y = '{default: '0};
-  end
-
-  if (HasFive) begin : g_radix5
-    sample_t x[5];
-
-    always_comb begin
-      for (int unsigned input_index = 0; input_index < 4; input_index++) begin
-        x[input_index] = bank_q[input_index%Banks];
-      end
-      x[4] = current;
-    end
-
-    ckd_tdec_bfly5 u_bfly (
-        .clk_i(clk_i),
-        .en_i (step_on && (radix_i == radix_t'(5))),
-        .x_i  (x),
-        .y_o  (radix5_y)
-    );
-  end else begin : g_no_radix5
-    assign radix5_y = '{default: '0};
-  end
-
   always_comb begin
-    for (int unsigned output_index = 0; output_index < 5; output_index++) begin
-      result[output_index] = '0;
+    for (int unsigned input_index = 0; input_index < 5; input_index++) begin
+      if (radix_t'(input_index) == last_phase) begin
+        butterfly_x[input_index] = current;
+      end else if (short_stage && (radix_t'(input_index) == last_phase - 1'b1)) begin
+        butterfly_x[input_index] = x_q[ForwardPosition];
+      end else if (input_index < Banks) begin
+        butterfly_x[input_index] = bank_q[input_index];
+      end else begin
+        butterfly_x[input_index] = '0;
+      end
     end
-    case (radix_i)
-      radix_t'(2): begin
-        result[0] = radix4_y[0];
-        result[1] = radix4_y[2];
-      end
-      radix_t'(3): begin
-        for (int unsigned output_index = 0; output_index < 3; output_index++) begin
-          result[output_index] = radix3_y[output_index];
-        end
-      end
-      radix_t'(4): begin
-        for (int unsigned output_index = 0; output_index < 4; output_index++) begin
-          result[output_index] = radix4_y[output_index];
-        end
-      end
-      default: begin
-        result = radix5_y;
-      end
-    endcase
   end
 
-  // results of earlier groups read back from the banks
+  ckd_tdec_bfly #(
+      .HasTwo  (HasTwo),
+      .HasThree(HasThree),
+      .HasFour (HasFour),
+      .HasFive (HasFive)
+  ) u_bfly (
+      .clk_i  (clk_i),
+      .en_i   (step_on),
+      .radix_i(radix_i),
+      .x_i    (butterfly_x),
+      .y_o    (butterfly_y)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (step_on) begin
+      for (int unsigned output_index = 0; output_index <= Banks; output_index++) begin
+        result_q[output_index] <= butterfly_y[output_index];
+      end
+    end
+  end
+
+  // results of earlier groups, read at the input and delayed to the write position
   sample_t pass_q[3:MaxWrite];
   sample_t pass_pick;
   sample_t pass_out;
@@ -333,10 +294,10 @@ module ckd_tdec_stage
   end
 
   always_comb begin
-    short_pick = result[0];
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
+    short_pick = bank_q[0];
+    for (int unsigned bank = 1; bank < Banks; bank++) begin
       if (write_tag.phase == phase_t'(bank)) begin
-        short_pick = short_result_q[bank][ShortIndexWidth'(write_tag.index)];
+        short_pick = bank_q[bank];
       end
     end
   end
@@ -350,13 +311,15 @@ module ckd_tdec_stage
     end
   end
 
-  // pre-twiddle sample, entering at the write position
+  // pre-twiddle sample, entering after the write position
   sample_t z_new;
   sample_t z_q[MinWrite+1:MultiplyPosition];
+  sample_t z_last;
+  logic signed [SampleWidth:0] z_sum_q;
 
   always_comb begin
     if (write_tag.phase == last_phase) begin
-      z_new = result[0];
+      z_new = result_q[0];
     end else if (short_stage) begin
       z_new = short_pick;
     end else begin
@@ -364,26 +327,44 @@ module ckd_tdec_stage
     end
   end
 
+  if (MinWrite + 1 < MultiplyPosition) begin : g_z_delay
+    assign z_last = (write_position == position_t'(MultiplyPosition - 1)) ? z_new :
+        z_q[MultiplyPosition-1];
+  end else begin : g_z_direct
+    assign z_last = z_new;
+  end
+
   always_ff @(posedge clk_i) begin
     if (step_on) begin
-      for (int unsigned position = MinWrite + 1; position <= MultiplyPosition; position++) begin
+      for (int unsigned position = MinWrite + 1; position < MultiplyPosition; position++) begin
         if (write_position == position_t'(position - 1)) begin
           z_q[position] <= z_new;
         end else if (position > MinWrite + 1) begin
           z_q[position] <= z_q[position-1];
         end
       end
+      z_q[MultiplyPosition] <= z_last;
+      z_sum_q <= (SampleWidth + 1)'(z_last.i) + (SampleWidth + 1)'(z_last.q);
     end
   end
 
-  // twiddle phase m j v, from the tag at ThetaPosition
+  // twiddle phase m j v
+  // out_ok is read at the output only
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t theta_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PhaseWidth-1:0] theta_q;
   logic [PhaseWidth-1:0] multiple_q;
   logic [PhaseWidth-1:0] increment;
   logic [PhaseWidth-1:0] theta_now;
   logic theta_step;
 
-  assign theta_tag  = tag_q[ThetaPosition];
+  if (ThetaPosition == 0) begin : g_theta_input
+    assign theta_tag = tag_in;
+  end else begin : g_theta_pipeline
+    assign theta_tag = tag_q[ThetaPosition];
+  end
+
   assign theta_step = step_on && theta_tag.valid;
 
   // phase p emits result p + 1, the last phase result 0
@@ -414,7 +395,7 @@ module ckd_tdec_stage
     end
   end
 
-  sample_t twiddle;
+  twiddle_t twiddle;
 
   ckd_tdec_twiddle u_twiddle (
       .clk_i    (clk_i),
@@ -423,43 +404,25 @@ module ckd_tdec_stage
       .twiddle_o(twiddle)
   );
 
-  // rotation
-  logic signed [2*SampleWidth-1:0] product_q[4];
+  // rotation in three products: k1 = c (zr + zi), k2 = zr (s - c), k3 = zi (c + s)
+  logic signed [2*SampleWidth:0] k1_q;
+  logic signed [2*SampleWidth:0] k2_q;
+  logic signed [2*SampleWidth:0] k3_q;
   sample_t rotated_q;
 
   always_ff @(posedge clk_i) begin
     if (step_on) begin
-      product_q[0] <= z_q[MultiplyPosition].i * twiddle.i;
-      product_q[1] <= z_q[MultiplyPosition].q * twiddle.q;
-      product_q[2] <= z_q[MultiplyPosition].i * twiddle.q;
-      product_q[3] <= z_q[MultiplyPosition].q * twiddle.i;
-      rotated_q.i  <= round_sat(40'(product_q[0]) - 40'(product_q[1]), 16);
-      rotated_q.q  <= round_sat(40'(product_q[2]) + 40'(product_q[3]), 16);
+      k1_q <= twiddle.cosine * z_sum_q;
+      k2_q <= z_q[MultiplyPosition].i * twiddle.difference;
+      k3_q <= z_q[MultiplyPosition].q * twiddle.sum;
+      rotated_q.i <= round_sat(40'(k1_q) - 40'(k3_q), 16);
+      rotated_q.q <= round_sat(40'(k1_q) + 40'(k2_q), 16);
     end
   end
 
-  // bypass when the job does not use this stage
-  sample_t bypass_q;
-  logic bypass_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bypass_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      bypass_valid_q <= 1'b0;
-    end else if (advance_i && !active_i) begin
-      bypass_valid_q <= in_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i && !active_i) begin
-      bypass_q <= in_i;
-    end
-  end
-
-  assign out_valid_o = active_i ? valid_q[OutPosition] : bypass_valid_q;
-  assign out_o = active_i ? rotated_q : bypass_q;
+  // a stage the job does not use passes its input through
+  assign out_valid_o = active_i ? valid_q[OutPosition] : in_valid_i;
+  assign out_o = active_i ? rotated_q : in_i;
 
 `ifndef SYNTHESIS
   length_in_range :
@@ -468,16 +431,15 @@ module ckd_tdec_stage
   else $error("ckd_tdec_stage: stage length out of range");
 
   radix_supported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    fire |-> (radix_i >= radix_t'(2)) && (radix_i <= radix_t'(5)) && has_radix(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) fire |-> has_radix(
       Slot, int'(radix_i)
   ))
   else $error("ckd_tdec_stage: radix %0d not built in slot %0d", radix_i, Slot);
 
-  short_result_in_range :
+  short_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    fire && short_stage |-> (length_i <= LengthWidth'(ShortLength)))
-  else $error("ckd_tdec_stage: short stage longer than its result flops");
+    fire && short_stage |-> (length_i == LengthWidth'(ShortLength)))
+  else $error("ckd_tdec_stage: short stage of a length other than %0d", ShortLength);
 `endif
 
 endmodule

@@ -5,7 +5,7 @@ module ckd_tdec_twiddle
     input  logic                          clk_i,
     input  logic                          en_i,
     input  logic    [TwiddleTopWidth-1:0] theta_i,
-    output sample_t                       twiddle_o
+    output twiddle_t twiddle_o
 );
 
   localparam int unsigned IndexWidth = 12;
@@ -54,26 +54,35 @@ module ckd_tdec_twiddle
       {1'b0, swap_read_q ? pair_q[SineWidth-1:0] : pair_q[2*SineWidth-1:SineWidth]}
   );
 
+  logic signed [SampleWidth-1:0] cosine;
+  logic signed [SampleWidth-1:0] sine;
+
+  always_comb begin
+    case (quadrant_read_q)
+      2'd0: begin
+        sine   = low;
+        cosine = high;
+      end
+      2'd1: begin
+        sine   = high;
+        cosine = -low;
+      end
+      2'd2: begin
+        sine   = -low;
+        cosine = -high;
+      end
+      default: begin
+        sine   = -high;
+        cosine = low;
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      case (quadrant_read_q)
-        2'd0: begin
-          twiddle_o.q <= low;
-          twiddle_o.i <= high;
-        end
-        2'd1: begin
-          twiddle_o.q <= high;
-          twiddle_o.i <= -low;
-        end
-        2'd2: begin
-          twiddle_o.q <= -low;
-          twiddle_o.i <= -high;
-        end
-        default: begin
-          twiddle_o.q <= -high;
-          twiddle_o.i <= low;
-        end
-      endcase
+      twiddle_o.cosine <= cosine;
+      twiddle_o.difference <= (SampleWidth + 1)'(sine) - (SampleWidth + 1)'(cosine);
+      twiddle_o.sum <= (SampleWidth + 1)'(sine) + (SampleWidth + 1)'(cosine);
     end
   end
 

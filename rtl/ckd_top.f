@@ -44,9 +44,7 @@ ckd_eq_layer.sv
 ckd_eq.sv
 ckd_tdec_twiddle_pkg.sv
 ckd_tdec_pkg.sv
-ckd_tdec_bfly3.sv
-ckd_tdec_bfly4.sv
-ckd_tdec_bfly5.sv
+ckd_tdec_bfly.sv
 ckd_tdec_twiddle.sv
 ckd_tdec_stage.sv
 ckd_tdec_point.sv

@@ -7,7 +7,7 @@ SEEDS   ?= 1 2
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_tdec_twiddle_pkg.sv $(RTL)/ckd_tdec_pkg.sv \
            $(RTL)/ckd_ram_sp.sv $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_fifo.sv \
            $(addprefix $(ROOT)/dv/macros/,$(shell cat $(ROOT)/dv/macros/macros.f)) \
-           $(RTL)/ckd_tdec_bfly3.sv $(RTL)/ckd_tdec_bfly4.sv $(RTL)/ckd_tdec_bfly5.sv \
+           $(RTL)/ckd_tdec_bfly.sv \
            $(RTL)/ckd_tdec_twiddle.sv $(RTL)/ckd_tdec_stage.sv $(RTL)/ckd_tdec_point.sv \
            $(RTL)/ckd_tdec_plan.sv $(RTL)/ckd_tdec_reorder.sv $(RTL)/ckd_tdec.sv
 BENCH   := tb_ckd_tdec.sv
