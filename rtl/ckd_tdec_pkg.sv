@@ -15,7 +15,6 @@ package ckd_tdec_pkg;
   // stages ahead of the final radix-3 point, front aligned: slot s runs stage s of the plan
   localparam int unsigned SlotCount = 6;
   localparam int unsigned DigitCount = SlotCount + 1;
-  localparam int unsigned StageOutPosition = 9;
   // the only stage length at or below a write position is the 3 ahead of the point
   localparam int unsigned ShortLength = 3;
 
@@ -64,8 +63,8 @@ package ckd_tdec_pkg;
   // cos, s - c and c + s of a twiddle, the operands of a three-multiply rotation
   typedef struct packed {
     logic signed [SampleWidth-1:0] cosine;
-    logic signed [SampleWidth:0]   difference;
-    logic signed [SampleWidth:0]   sum;
+    logic signed [SampleWidth:0]   minus;
+    logic signed [SampleWidth:0]   plus;
   } twiddle_t;
 
   // one data symbol or one tag-only transfer, in input order

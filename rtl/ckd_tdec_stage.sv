@@ -413,8 +413,8 @@ module ckd_tdec_stage
   always_ff @(posedge clk_i) begin
     if (step_on) begin
       k1_q <= twiddle.cosine * z_sum_q;
-      k2_q <= z_q[MultiplyPosition].i * twiddle.difference;
-      k3_q <= z_q[MultiplyPosition].q * twiddle.sum;
+      k2_q <= z_q[MultiplyPosition].i * twiddle.minus;
+      k3_q <= z_q[MultiplyPosition].q * twiddle.plus;
       rotated_q.i <= round_sat(40'(k1_q) - 40'(k3_q), 16);
       rotated_q.q <= round_sat(40'(k1_q) + 40'(k2_q), 16);
     end

@@ -2,10 +2,10 @@ module ckd_tdec_twiddle
   import ckd_tdec_pkg::*;
   import ckd_tdec_twiddle_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          en_i,
-    input  logic    [TwiddleTopWidth-1:0] theta_i,
-    output twiddle_t twiddle_o
+    input  logic                           clk_i,
+    input  logic                           en_i,
+    input  logic     [TwiddleTopWidth-1:0] theta_i,
+    output twiddle_t                       twiddle_o
 );
 
   localparam int unsigned IndexWidth = 12;
@@ -81,8 +81,8 @@ module ckd_tdec_twiddle
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       twiddle_o.cosine <= cosine;
-      twiddle_o.difference <= (SampleWidth + 1)'(sine) - (SampleWidth + 1)'(cosine);
-      twiddle_o.sum <= (SampleWidth + 1)'(sine) + (SampleWidth + 1)'(cosine);
+      twiddle_o.minus  <= (SampleWidth + 1)'(sine) - (SampleWidth + 1)'(cosine);
+      twiddle_o.plus   <= (SampleWidth + 1)'(sine) + (SampleWidth + 1)'(cosine);
     end
   end
 
