@@ -294,9 +294,80 @@ before that job has written it.
    * - weight RAM
      - ckd_eq
      - 2 × 273 × about 700 bits
-   * - IDFT buffers
+   * - IDFT stage banks
      - ckd_tdec
-     - about 3 × 3,240 × 36 bits
+     - 3,933 words × 36 bits over 22 banks
+   * - IDFT reorder buffer
+     - ckd_tdec
+     - 2 × 3,328 × 32 bits
+
+Transform decoder
+-----------------
+
+ckd_tdec is a chain of single-path delay-feedback stages that takes and
+delivers one sample per cycle. Six stage slots and a final radix-3 point run
+the stage plan of the numerics chapter front aligned, so slot s runs stage s
+and the slots past the job's last stage pass their input straight to the
+point. Slot 0 is built for radix 4, slots 1 to 4 for radix 2, 3, 4 and 5, and
+slot 5 for radix 3 and 5, which covers every plan up to 273 PRBs.
+``ckd_tdec_plan`` derives each slot's radix, length, twiddle step and
+reorder increment from the PRB count through the size table of
+``ckd_tdec_twiddle_pkg``. It needs about 20 cycles after the count changes, and the
+input stays closed until the plan is settled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Slot
+     - Radices
+     - Bank depths (bank 0 first)
+   * - 0
+     - 4
+     - 810, 810, 810
+   * - 1
+     - 2, 3, 4, 5
+     - 405, 243, 192, 75
+   * - 2
+     - 2, 3, 4, 5
+     - 135, 135, 75, 75
+   * - 3
+     - 2, 3, 4, 5
+     - 45, 45, 15, 15
+   * - 4
+     - 2, 3, 4, 5
+     - 15, 15, 3, 3
+   * - 5
+     - 3, 5
+     - 3, 3, 3, 3
+
+A stage of radix R and length L uses banks 0 to R - 2, each read and written
+at index j. In phase p < R - 1 of a block the input goes into bank p, and the
+bank gives back result p + 1 of the previous block for the output. In phase
+R - 1 the banks give the butterfly its first R - 1 inputs, and results 1 to
+R - 1 are written back. Inputs and results are written at one pipeline
+position (three cycles after the input for radix 2 and 4, four for radix 3 and
+5), so a bank sees at most one read and one write per cycle and maps to a 1R1W
+register file. Banks of 15 words or fewer are flops. When L is 3 that write
+comes too late, so the stage takes the input of bank R - 2 from its input
+pipeline and reads each result two cycles before its output position instead
+of at the input. L = 3 is the only length at or below a write position.
+
+Each slot has one butterfly for all its radices, and only the job's radix is
+clocked. Radix 2 and 4 are combinational between the registered bank outputs
+and the result registers. Radix 3 and 5 register their constant products and
+add in the next cycle, and the radix-5 products are rearranged exactly
+(C1 + C2 is -2^15). The twiddle phase is accumulated per slot and looks up
+one octant-folded table that gives the sine and the cosine in one read. The
+rotation uses three multiplies. After the point, one multiply applies the
+unitary gain.
+
+The reorder buffer has two banks of single-port SRAM. One bank is written in
+the stage digit order (a digit counter with a per-digit address increment)
+while the other is read in sample order, and they swap when a symbol is
+complete. Tag-only transfers and symbol tags wait in a 16-entry queue and
+rejoin the samples at the read side. The bank address, enable and data are
+registered one cycle before the RAM.
 
 Ordering and flow control
 -------------------------

@@ -590,8 +590,9 @@ table::
     sin(i) = T[k], T[1024 - k], -T[k], -T[1024 - k]   for q = 0, 1, 2, 3
     cos(i) = sin((i + 1024) mod 4096)
 
-The table and u are generated into ckd_tdec_twiddle_pkg. For m = 0 or j = 0 the
-twiddle is 2^16 and the rotation returns y_m unchanged.
+The table and u are generated into ckd_tdec_twiddle_pkg, which holds T folded
+at the octant as the pairs T[k] and T[1024 - k] for k = 0 to 512. For m = 0 or
+j = 0 the twiddle is 2^16 and the rotation returns y_m unchanged.
 
 **Butterflies.** The sums are exact, and every output is ``sat(rnd(·, 1), 18)``
 or ``sat(rnd(·, 17), 18)`` as shown, applied to the real and imaginary parts.
@@ -617,7 +618,10 @@ For a complex Z, ``j·Z`` is ``(-Im Z, Re Z)``. The constants are Q1.16::
     K3 = 56756,  C1 = 20252,  C2 = -53020,  S1 = 62328,  S2 = 38521
 
 These are round(2^16·x) of sqrt(3)/2, cos(2pi/5), cos(4pi/5), sin(2pi/5) and
-sin(4pi/5). Every stage scales by 1/2, so a radix-4 stage keeps the RMS of a
+sin(4pi/5). Because the sums are exact, any exact rearrangement gives the same
+outputs. ckd_tdec forms C1·a1 + C2·a2 and C2·a1 + C1·a2 from
+(C1 + C2)·(a1 + a2), where C1 + C2 = -2^15, and (C1 - C2)·(a1 - a2), and the
+sine terms and the twiddle rotation from three products each. Every stage scales by 1/2, so a radix-4 stage keeps the RMS of a
 noise-like signal, radix 2 lowers it by 3 dB, radix 3 by 1.2 dB, and radix 5
 raises it by 1 dB.
 
