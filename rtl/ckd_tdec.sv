@@ -20,7 +20,7 @@ module ckd_tdec
     output logic idle_o
 );
 
-  localparam int unsigned EntryDepth = 16;
+  localparam int unsigned EntryDepth = 8;
   localparam int unsigned SampleCountWidth = 16;
 
   typedef logic [SampleCountWidth-1:0] sample_count_t;
@@ -49,8 +49,62 @@ module ckd_tdec
       .increment_o(increment)
   );
 
+  // input register, so that the stage enables and RAM selects start from flops
+  typedef struct packed {
+    cplx16_t x;
+    logic [SinrWidth-1:0] sinr;
+    symbol_t symbol;
+    logic data;
+    logic last_of_symbol;
+    logic last_of_job;
+  } input_t;
+
+  logic   clear;
+  logic   port_ready;
+  logic   port_ended_q;
+  logic   input_valid;
+  logic   input_ready;
+  input_t port_in;
+  input_t in_q;
+
+  always_comb begin
+    port_in.x = eq_i.x[0];
+    port_in.sinr = eq_i.sinr[0];
+    port_in.symbol = eq_i.symbol;
+    port_in.data = eq_i.data;
+    port_in.last_of_symbol = eq_i.last_of_symbol;
+    port_in.last_of_job = eq_i.last_of_job;
+  end
+
+  ckd_skid #(
+      .T(input_t)
+  ) u_input (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (eq_valid_i && plan_ready && !port_ended_q),
+      .in_ready_o (port_ready),
+      .in_i       (port_in),
+      .out_valid_o(input_valid),
+      .out_ready_i(input_ready),
+      .out_o      (in_q)
+  );
+
+  // the port opens once the plan is settled and closes after the last transfer
+  // of a job until its output is done
+  assign eq_ready_o = port_ready && plan_ready && !port_ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_ended_q <= 1'b0;
+    end else if (clear) begin
+      port_ended_q <= 1'b0;
+    end else if (eq_valid_i && eq_ready_o && eq_i.last_of_job) begin
+      port_ended_q <= 1'b1;
+    end
+  end
+
   // input side
-  logic clear;
   logic ending_q;
   logic entry_ready;
   logic entry_valid;
@@ -68,20 +122,20 @@ module ckd_tdec
   report_sums_t sums_q;
   slope_t slope_q;
 
-  assign eq_ready_o = plan_ready && !ending_q && entry_ready && sink_ready;
-  assign accept = eq_valid_i && eq_ready_o;
-  assign take_sample = accept && eq_i.data;
+  assign input_ready = plan_ready && !ending_q && entry_ready && sink_ready;
+  assign accept = input_valid && input_ready;
+  assign take_sample = accept && in_q.data;
   // the last symbol leaves the delay banks only when later samples push it, so the end
   // of the job is followed by padding advances
   assign drain = ending_q && (in_count_q != out_count_q) && sink_ready;
   assign advance = take_sample || drain;
 
   always_comb begin
-    entry_in.symbol = eq_i.symbol;
-    entry_in.sinr = eq_i.sinr[0];
-    entry_in.data = eq_i.data;
-    entry_in.last_of_symbol = eq_i.last_of_symbol;
-    entry_in.last_of_job = eq_i.last_of_job;
+    entry_in.symbol = in_q.symbol;
+    entry_in.sinr = in_q.sinr;
+    entry_in.data = in_q.data;
+    entry_in.last_of_symbol = in_q.last_of_symbol;
+    entry_in.last_of_job = in_q.last_of_job;
   end
 
   ckd_fifo #(
@@ -91,7 +145,7 @@ module ckd_tdec
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (accept && (eq_i.last_of_symbol || eq_i.last_of_job)),
+      .in_valid_i (accept && (in_q.last_of_symbol || in_q.last_of_job)),
       .in_ready_o (entry_ready),
       .in_i       (entry_in),
       .out_valid_o(entry_valid),
@@ -114,7 +168,7 @@ module ckd_tdec
       in_count_q <= '0;
       out_count_q <= '0;
     end else begin
-      if (accept && eq_i.last_of_job) begin
+      if (accept && in_q.last_of_job) begin
         ending_q <= 1'b1;
       end
       if (take_sample) begin
@@ -135,12 +189,12 @@ module ckd_tdec
     end else if (clear) begin
       symbol_count_q <= '0;
     end else if (take_sample) begin
-      symbol_count_q <= eq_i.last_of_symbol ? '0 : symbol_count_q + 1'b1;
+      symbol_count_q <= in_q.last_of_symbol ? '0 : symbol_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept && eq_i.last_of_job) begin
+    if (eq_valid_i && eq_ready_o && eq_i.last_of_job) begin
       sums_q  <= eq_i.sums;
       slope_q <= eq_i.slope;
     end
@@ -150,8 +204,8 @@ module ckd_tdec
   sample_t stage_in[DigitCount+1];
   logic [DigitCount:0] stage_valid;
 
-  assign stage_in[0].i  = take_sample ? $signed({eq_i.x[0].i[15], eq_i.x[0].i, 1'b0}) : 18'sd0;
-  assign stage_in[0].q  = take_sample ? $signed({eq_i.x[0].q[15], eq_i.x[0].q, 1'b0}) : 18'sd0;
+  assign stage_in[0].i  = take_sample ? $signed({in_q.x.i[15], in_q.x.i, 1'b0}) : 18'sd0;
+  assign stage_in[0].q  = take_sample ? $signed({in_q.x.q[15], in_q.x.q, 1'b0}) : 18'sd0;
   assign stage_valid[0] = 1'b1;
 
   for (genvar slot = 0; slot < SlotCount; slot++) begin : g_stage
@@ -269,7 +323,7 @@ module ckd_tdec
 
   assign out_valid_o = record_valid;
   assign clear = flush_i || (out_valid_o && out_ready_i && record.last_of_job);
-  assign idle_o = !ending_q && (in_count_q == out_count_q) && (entry_count == '0) && reorder_idle;
+  assign idle_o = !port_ended_q && !input_valid && !ending_q && (in_count_q == out_count_q) && (entry_count == '0) && reorder_idle;
 
 `ifndef SYNTHESIS
   input_held :
@@ -288,12 +342,12 @@ module ckd_tdec
 
   job_end_closes_symbol :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    accept && eq_i.data && eq_i.last_of_job |-> eq_i.last_of_symbol)
+    accept && in_q.data && in_q.last_of_job |-> in_q.last_of_symbol)
   else $error("ckd_tdec: job ends inside a symbol");
 
   symbol_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    take_sample |-> (eq_i.last_of_symbol == (symbol_count_q == points - 1'b1)))
+    take_sample |-> (in_q.last_of_symbol == (symbol_count_q == points - 1'b1)))
   else $error("ckd_tdec: symbol length differs from 12 times the prb count");
 
   no_sample_during_flush :

@@ -42,8 +42,10 @@ module ckd_tdec_plan
     end
   end
 
-  // a new size closes the input in the cycle it arrives
-  assign ready_o = size_q.valid && (settle_q == SettleWidth'(SettleCycles)) && (prbs_q == prbs_i);
+  // A sample offered in the cycle the size changes is taken by the input
+  // register of ckd_tdec and reaches this ready one cycle later, when the
+  // settle count has already restarted.
+  assign ready_o = size_q.valid && (settle_q == SettleWidth'(SettleCycles));
 
   // radix of each slot: the fixed 4, 4s, a 2, 3s, then 5s
   bound_t fours_q;

@@ -5,7 +5,7 @@ PYTHON  ?= python3
 SEEDS   ?= 1 2
 
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_tdec_twiddle_pkg.sv $(RTL)/ckd_tdec_pkg.sv \
-           $(RTL)/ckd_ram_sp.sv $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_fifo.sv \
+           $(RTL)/ckd_ram_sp.sv $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_fifo.sv $(RTL)/ckd_skid.sv \
            $(addprefix $(ROOT)/dv/macros/,$(shell cat $(ROOT)/dv/macros/macros.f)) \
            $(RTL)/ckd_tdec_bfly.sv \
            $(RTL)/ckd_tdec_twiddle.sv $(RTL)/ckd_tdec_stage.sv $(RTL)/ckd_tdec_point.sv \
