@@ -368,7 +368,7 @@ unitary gain.
 The reorder buffer has two banks of single-port SRAM. One bank is written in
 the stage digit order (a digit counter with a per-digit address increment)
 while the other is read in sample order, and they swap when a symbol is
-complete. Tag-only transfers and symbol tags wait in a 16-entry queue and
+complete. Tag-only transfers and symbol tags wait in an 8-entry queue and
 rejoin the samples at the read side. The bank address, enable and data are
 registered one cycle before the RAM.
 
