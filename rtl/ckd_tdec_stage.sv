@@ -24,13 +24,12 @@ module ckd_tdec_stage
   localparam int unsigned Banks = HasFive ? 4 : (HasFour ? 3 : (HasThree ? 2 : 1));
   localparam int unsigned MaxLength = bank_depth(Slot, 0);
   localparam int unsigned IndexWidth = $clog2(MaxLength);
-  localparam int unsigned MaxWrite = (HasThree || HasFive) ? 4 : 3;
-  localparam int unsigned MinWrite = (HasTwo || HasFour) ? 3 : 4;
-  localparam int unsigned ForwardPosition = 2 + ShortLength;
-  localparam int unsigned InputDepth = (MaxWrite > ForwardPosition) ? MaxWrite : ForwardPosition;
-  localparam int unsigned TwiddleLatency = 4;
-  localparam int unsigned MultiplyPosition = MaxWrite + 1;
-  localparam int unsigned ThetaPosition = MultiplyPosition - TwiddleLatency;
+  // only radix 3 and 5 write late enough to need the short-stage path
+  localparam bit CanBeShort = HasThree || HasFive;
+  localparam int unsigned MaxWrite = CanBeShort ? 3 : 2;
+  localparam int unsigned MinWrite = (HasTwo || HasFour) ? 2 : 3;
+  localparam int unsigned InputDepth = CanBeShort ? 2 + ShortLength : MaxWrite;
+  localparam int unsigned MultiplyPosition = 4;
   localparam int unsigned OutPosition = MultiplyPosition + 2;
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -50,7 +49,7 @@ module ckd_tdec_stage
   logic short_stage;
 
   assign last_phase = phase_t'(radix_i - 1'b1);
-  assign write_position = position_t'(2 + butterfly_latency(int'(radix_i)));
+  assign write_position = position_t'(1 + butterfly_latency(int'(radix_i)));
   assign short_stage = (length_i <= LengthWidth'(write_position));
 
   // slot counters
@@ -140,26 +139,28 @@ module ckd_tdec_stage
   sample_t write_input;
 
   always_comb begin
-    write_tag = tag_q[MaxWrite];
+    write_tag   = tag_q[MaxWrite];
     write_input = x_q[MaxWrite];
-    result_read_tag = tag_q[MaxWrite-2];
-    result_load_tag = tag_q[MaxWrite-1];
-    for (int unsigned position = MinWrite; position < MaxWrite; position++) begin
-      if (write_position == position_t'(position)) begin
-        write_tag = tag_q[position];
-        write_input = x_q[position];
-        result_read_tag = tag_q[position-2];
-        result_load_tag = tag_q[position-1];
-      end
+    if (write_position == position_t'(MinWrite)) begin
+      write_tag   = tag_q[MinWrite];
+      write_input = x_q[MinWrite];
     end
+  end
+
+  if (CanBeShort) begin : g_result_tags
+    assign result_read_tag = tag_q[MaxWrite-2];
+    assign result_load_tag = tag_q[MaxWrite-1];
+  end else begin : g_no_result_tags
+    assign result_read_tag = '0;
+    assign result_load_tag = '0;
   end
 
   // Delay banks: bank b holds input phase b and then result b + 1, both written at the write
   // position. In a short stage (length 3) the results are read back two positions before the
   // write position instead of at the input, and the input of the last bank is taken from the
   // input pipeline, because neither is in its bank yet when the input tag needs it.
-  sample_t bank_q  [  Banks];
-  sample_t result_q[Banks+1];
+  sample_t bank_q[Banks];
+  sample_t butterfly_y[5];
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     localparam phase_t BankPhase = phase_t'(bank);
@@ -192,7 +193,7 @@ module ckd_tdec_stage
       end
       write = write_tag.valid && ((write_tag.phase == BankPhase) || (write_tag.phase == last_phase));
       read_addr = result_read ? AddrWidth'(result_read_tag.index) : AddrWidth'(tag_in.index);
-      write_data = (write_tag.phase == last_phase) ? result_q[bank+1] : write_input;
+      write_data = (write_tag.phase == last_phase) ? butterfly_y[bank+1] : write_input;
     end
 
     ckd_ram_1r1w #(
@@ -230,7 +231,6 @@ module ckd_tdec_stage
   // butterfly, with the current input as x(R-1)
   sample_t current;
   sample_t butterfly_x[5];
-  sample_t butterfly_y[5];
 
   assign current = x_q[2];
 
@@ -238,8 +238,8 @@ module ckd_tdec_stage
     for (int unsigned input_index = 0; input_index < 5; input_index++) begin
       if (radix_t'(input_index) == last_phase) begin
         butterfly_x[input_index] = current;
-      end else if (short_stage && (radix_t'(input_index) == last_phase - 1'b1)) begin
-        butterfly_x[input_index] = x_q[ForwardPosition];
+      end else if (CanBeShort && short_stage && (radix_t'(input_index) == last_phase - 1'b1)) begin
+        butterfly_x[input_index] = x_q[InputDepth];
       end else if (input_index < Banks) begin
         butterfly_x[input_index] = bank_q[input_index];
       end else begin
@@ -261,16 +261,9 @@ module ckd_tdec_stage
       .y_o    (butterfly_y)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (step_on) begin
-      for (int unsigned output_index = 0; output_index <= Banks; output_index++) begin
-        result_q[output_index] <= butterfly_y[output_index];
-      end
-    end
-  end
+
 
   // results of earlier groups, read at the input and delayed to the write position
-  sample_t pass_q[3:MaxWrite];
   sample_t pass_pick;
   sample_t pass_out;
   sample_t short_pick;
@@ -284,13 +277,18 @@ module ckd_tdec_stage
     end
   end
 
-  always_comb begin
-    pass_out = pass_q[MaxWrite];
-    for (int unsigned position = MinWrite; position < MaxWrite; position++) begin
-      if (write_position == position_t'(position)) begin
-        pass_out = pass_q[position];
+  if (MaxWrite > 2) begin : g_pass
+    sample_t pass_q;
+
+    always_ff @(posedge clk_i) begin
+      if (step_on) begin
+        pass_q <= pass_pick;
       end
     end
+
+    assign pass_out = (write_position == position_t'(2)) ? pass_pick : pass_q;
+  end else begin : g_no_pass
+    assign pass_out = pass_pick;
   end
 
   always_comb begin
@@ -298,15 +296,6 @@ module ckd_tdec_stage
     for (int unsigned bank = 1; bank < Banks; bank++) begin
       if (write_tag.phase == phase_t'(bank)) begin
         short_pick = bank_q[bank];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (step_on) begin
-      pass_q[3] <= pass_pick;
-      for (int unsigned position = 4; position <= MaxWrite; position++) begin
-        pass_q[position] <= pass_q[position-1];
       end
     end
   end
@@ -319,7 +308,7 @@ module ckd_tdec_stage
 
   always_comb begin
     if (write_tag.phase == last_phase) begin
-      z_new = result_q[0];
+      z_new = butterfly_y[0];
     end else if (short_stage) begin
       z_new = short_pick;
     end else begin
@@ -359,11 +348,7 @@ module ckd_tdec_stage
   logic [PhaseWidth-1:0] theta_now;
   logic theta_step;
 
-  if (ThetaPosition == 0) begin : g_theta_input
-    assign theta_tag = tag_in;
-  end else begin : g_theta_pipeline
-    assign theta_tag = tag_q[ThetaPosition];
-  end
+  assign theta_tag  = tag_in;
 
   assign theta_step = step_on && theta_tag.valid;
 
