@@ -349,17 +349,18 @@ at index j. In phase p < R - 1 of a block the input goes into bank p, and the
 bank gives back result p + 1 of the previous block for the output. In phase
 R - 1 the banks give the butterfly its first R - 1 inputs, and results 1 to
 R - 1 are written back. Inputs and results are written at one pipeline
-position (three cycles after the input for radix 2 and 4, four for radix 3 and
+position (two cycles after the input for radix 2 and 4, three for radix 3 and
 5), so a bank sees at most one read and one write per cycle and maps to a 1R1W
-register file. Banks of 15 words or fewer are flops. When L is 3 that write
-comes too late, so the stage takes the input of bank R - 2 from its input
-pipeline and reads each result two cycles before its output position instead
-of at the input. L = 3 is the only length at or below a write position.
+register file. Banks of 15 words or fewer are flops. For radix 3 and 5 with
+L = 3 that write comes too late, so the stage takes the input of bank R - 2
+from its input pipeline and reads each result two cycles before its output
+position instead of at the input. No other length is at or below a write
+position.
 
 Each slot has one butterfly for all its radices, and only the job's radix is
 clocked. Radix 2 and 4 are combinational between the registered bank outputs
-and the result registers. Radix 3 and 5 register their constant products and
-add in the next cycle, and the radix-5 products are rearranged exactly
+and the bank write. Radix 3 and 5 register their constant products and add in
+the next cycle, and the radix-5 products are rearranged exactly
 (C1 + C2 is -2^15). The twiddle phase is accumulated per slot and looks up
 one octant-folded table that gives the sine and the cosine in one read. The
 rotation uses three multiplies. After the point, one multiply applies the
