@@ -246,13 +246,13 @@ module ckd_tdec
 
   function automatic logic signed [15:0] round_sat16(logic signed [35:0] value);
     logic signed [36:0] rounded;
+    logic [36:15] upper;
     rounded = (37'(value) + 37'sd32768) >>> 16;
-    if (rounded > 37'sd32767) begin
-      return 16'sd32767;
-    end else if (rounded < -37'sd32768) begin
-      return -16'sd32768;
+    upper   = rounded[36:15];
+    if (!(&upper) && (|upper)) begin
+      return rounded[36] ? -16'sd32768 : 16'sd32767;
     end
-    return $signed(rounded[15:0]);
+    return rounded[15:0];
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -107,17 +107,18 @@ package ckd_tdec_pkg;
     return ((depth + 127) / 128) * 128;
   endfunction
 
-  // rnd(value, shift) saturated to the sample width
+  // rnd(value, shift) saturated to the sample width; the bits above the sample
+  // are checked against its sign instead of comparing against the limits
   function automatic logic signed [SampleWidth-1:0] round_sat(logic signed [39:0] value,
                                                               int unsigned shift);
     logic signed [39:0] rounded;
+    logic [39:SampleWidth-1] upper;
     rounded = (value + (40'sd1 <<< (shift - 1))) >>> shift;
-    if (rounded > 40'sd131071) begin
-      return 18'sd131071;
-    end else if (rounded < -40'sd131072) begin
-      return -18'sd131072;
+    upper   = rounded[39:SampleWidth-1];
+    if (!(&upper) && (|upper)) begin
+      return rounded[39] ? -18'sd131072 : 18'sd131071;
     end
-    return $signed(rounded[SampleWidth-1:0]);
+    return rounded[SampleWidth-1:0];
   endfunction
 
 endpackage
