@@ -296,7 +296,7 @@ before that job has written it.
      - 2 × 273 × about 700 bits
    * - IDFT stage banks
      - ckd_tdec
-     - 3,933 words × 36 bits over 22 banks
+     - 3,933 words × 36 bits over 23 banks
    * - IDFT reorder buffer
      - ckd_tdec
      - 2 × 3,328 × 32 bits
