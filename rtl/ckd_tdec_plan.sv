@@ -42,10 +42,8 @@ module ckd_tdec_plan
     end
   end
 
-  // A sample offered in the cycle the size changes is taken by the input
-  // register of ckd_tdec and reaches this ready one cycle later, when the
-  // settle count has already restarted.
-  assign ready_o = size_q.valid && (settle_q == SettleWidth'(SettleCycles));
+  // a new size closes the input in the cycle it arrives
+  assign ready_o = size_q.valid && (settle_q == SettleWidth'(SettleCycles)) && (prbs_q == prbs_i);
 
   // radix of each slot: the fixed 4, 4s, a 2, 3s, then 5s
   bound_t fours_q;
