@@ -313,8 +313,9 @@ slot 5 for radix 3 and 5, which covers every plan up to 273 PRBs.
 ``ckd_tdec_plan`` derives each slot's radix, length, twiddle step and
 reorder increment from the PRB count through the size table of
 ``ckd_tdec_twiddle_pkg``. It needs about 20 cycles after the count changes.
-The input port opens only once the plan is settled, and it closes after the
-last transfer of a job until that job's last sample has left. Behind the port
+The input port opens only once the plan is settled, closes in the cycle a new
+count arrives, and closes after the last transfer of a job until that job's
+last sample has left. Behind the port
 a skid buffer registers each transfer, so the stage enables and RAM selects
 start from flops.
 
