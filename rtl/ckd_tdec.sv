@@ -20,7 +20,7 @@ module ckd_tdec
     output logic idle_o
 );
 
-  localparam int unsigned EntryDepth = 16;
+  localparam int unsigned EntryDepth = 8;
   localparam int unsigned SampleCountWidth = 16;
 
   typedef logic [SampleCountWidth-1:0] sample_count_t;
@@ -29,10 +29,11 @@ module ckd_tdec
   logic plan_ready;
   logic [PointWidth-1:0] points;
   logic [16:0] gain;
-  logic [SlotCount-1:0] active;
+  logic [DigitCount-1:0] active;
+  radix_t radix[DigitCount];
   logic [LengthWidth-1:0] length[SlotCount];
   logic [PhaseWidth-1:0] step[SlotCount];
-  logic signed [PointWidth:0] increment[SlotCount];
+  logic signed [PointWidth:0] increment[DigitCount];
 
   ckd_tdec_plan u_plan (
       .clk_i      (clk_i),
@@ -42,13 +43,68 @@ module ckd_tdec
       .points_o   (points),
       .gain_o     (gain),
       .active_o   (active),
+      .radix_o    (radix),
       .length_o   (length),
       .step_o     (step),
       .increment_o(increment)
   );
 
+  // input register, so that the stage enables and RAM selects start from flops
+  typedef struct packed {
+    cplx16_t x;
+    logic [SinrWidth-1:0] sinr;
+    symbol_t symbol;
+    logic data;
+    logic last_of_symbol;
+    logic last_of_job;
+  } input_t;
+
+  logic   clear;
+  logic   port_ready;
+  logic   port_ended_q;
+  logic   input_valid;
+  logic   input_ready;
+  input_t port_in;
+  input_t in_q;
+
+  always_comb begin
+    port_in.x = eq_i.x[0];
+    port_in.sinr = eq_i.sinr[0];
+    port_in.symbol = eq_i.symbol;
+    port_in.data = eq_i.data;
+    port_in.last_of_symbol = eq_i.last_of_symbol;
+    port_in.last_of_job = eq_i.last_of_job;
+  end
+
+  ckd_skid #(
+      .T(input_t)
+  ) u_input (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (eq_valid_i && plan_ready && !port_ended_q),
+      .in_ready_o (port_ready),
+      .in_i       (port_in),
+      .out_valid_o(input_valid),
+      .out_ready_i(input_ready),
+      .out_o      (in_q)
+  );
+
+  // the port opens once the plan is settled and closes after the last transfer
+  // of a job until its output is done
+  assign eq_ready_o = port_ready && plan_ready && !port_ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_ended_q <= 1'b0;
+    end else if (clear) begin
+      port_ended_q <= 1'b0;
+    end else if (eq_valid_i && eq_ready_o && eq_i.last_of_job) begin
+      port_ended_q <= 1'b1;
+    end
+  end
+
   // input side
-  logic clear;
   logic ending_q;
   logic entry_ready;
   logic entry_valid;
@@ -66,20 +122,20 @@ module ckd_tdec
   report_sums_t sums_q;
   slope_t slope_q;
 
-  assign eq_ready_o = plan_ready && !ending_q && entry_ready && sink_ready;
-  assign accept = eq_valid_i && eq_ready_o;
-  assign take_sample = accept && eq_i.data;
+  assign input_ready = plan_ready && !ending_q && entry_ready && sink_ready;
+  assign accept = input_valid && input_ready;
+  assign take_sample = accept && in_q.data;
   // the last symbol leaves the delay banks only when later samples push it, so the end
   // of the job is followed by padding advances
   assign drain = ending_q && (in_count_q != out_count_q) && sink_ready;
   assign advance = take_sample || drain;
 
   always_comb begin
-    entry_in.symbol = eq_i.symbol;
-    entry_in.sinr = eq_i.sinr[0];
-    entry_in.data = eq_i.data;
-    entry_in.last_of_symbol = eq_i.last_of_symbol;
-    entry_in.last_of_job = eq_i.last_of_job;
+    entry_in.symbol = in_q.symbol;
+    entry_in.sinr = in_q.sinr;
+    entry_in.data = in_q.data;
+    entry_in.last_of_symbol = in_q.last_of_symbol;
+    entry_in.last_of_job = in_q.last_of_job;
   end
 
   ckd_fifo #(
@@ -89,7 +145,7 @@ module ckd_tdec
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (accept && (eq_i.last_of_symbol || eq_i.last_of_job)),
+      .in_valid_i (accept && (in_q.last_of_symbol || in_q.last_of_job)),
       .in_ready_o (entry_ready),
       .in_i       (entry_in),
       .out_valid_o(entry_valid),
@@ -112,7 +168,7 @@ module ckd_tdec
       in_count_q <= '0;
       out_count_q <= '0;
     end else begin
-      if (accept && eq_i.last_of_job) begin
+      if (accept && in_q.last_of_job) begin
         ending_q <= 1'b1;
       end
       if (take_sample) begin
@@ -133,35 +189,35 @@ module ckd_tdec
     end else if (clear) begin
       symbol_count_q <= '0;
     end else if (take_sample) begin
-      symbol_count_q <= eq_i.last_of_symbol ? '0 : symbol_count_q + 1'b1;
+      symbol_count_q <= in_q.last_of_symbol ? '0 : symbol_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept && eq_i.last_of_job) begin
+    if (eq_valid_i && eq_ready_o && eq_i.last_of_job) begin
       sums_q  <= eq_i.sums;
       slope_q <= eq_i.slope;
     end
   end
 
   // stage chain, inputs in Q4.13
-  sample_t stage_in[SlotCount+1];
-  logic [SlotCount:0] stage_valid;
+  sample_t stage_in[DigitCount+1];
+  logic [DigitCount:0] stage_valid;
 
-  assign stage_in[0].i  = take_sample ? $signed({eq_i.x[0].i[15], eq_i.x[0].i, 1'b0}) : 18'sd0;
-  assign stage_in[0].q  = take_sample ? $signed({eq_i.x[0].q[15], eq_i.x[0].q, 1'b0}) : 18'sd0;
+  assign stage_in[0].i  = take_sample ? $signed({in_q.x.i[15], in_q.x.i, 1'b0}) : 18'sd0;
+  assign stage_in[0].q  = take_sample ? $signed({in_q.x.q[15], in_q.x.q, 1'b0}) : 18'sd0;
   assign stage_valid[0] = 1'b1;
 
-  for (genvar slot = 0; slot < FixedThreeSlot; slot++) begin : g_stage
+  for (genvar slot = 0; slot < SlotCount; slot++) begin : g_stage
     ckd_tdec_stage #(
-        .Radix    (SlotRadix[slot]),
-        .MaxLength(SlotMaxLength[slot])
+        .Slot(slot)
     ) u_stage (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .clear_i    (clear),
         .advance_i  (advance),
         .active_i   (active[slot]),
+        .radix_i    (radix[slot]),
         .length_i   (length[slot]),
         .step_i     (step[slot]),
         .in_valid_i (stage_valid[slot]),
@@ -176,10 +232,10 @@ module ckd_tdec
       .rst_ni     (rst_ni),
       .clear_i    (clear),
       .advance_i  (advance),
-      .in_valid_i (stage_valid[FixedThreeSlot]),
-      .in_i       (stage_in[FixedThreeSlot]),
-      .out_valid_o(stage_valid[SlotCount]),
-      .out_o      (stage_in[SlotCount])
+      .in_valid_i (stage_valid[SlotCount]),
+      .in_i       (stage_in[SlotCount]),
+      .out_valid_o(stage_valid[DigitCount]),
+      .out_o      (stage_in[DigitCount])
   );
 
   // unitary scale
@@ -190,13 +246,13 @@ module ckd_tdec
 
   function automatic logic signed [15:0] round_sat16(logic signed [35:0] value);
     logic signed [36:0] rounded;
+    logic [36:15] upper;
     rounded = (37'(value) + 37'sd32768) >>> 16;
-    if (rounded > 37'sd32767) begin
-      return 16'sd32767;
-    end else if (rounded < -37'sd32768) begin
-      return -16'sd32768;
+    upper   = rounded[36:15];
+    if (!(&upper) && (|upper)) begin
+      return rounded[36] ? -16'sd32768 : 16'sd32767;
     end
-    return $signed(rounded[15:0]);
+    return rounded[15:0];
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,15 +263,15 @@ module ckd_tdec
       scaled_valid_q <= 1'b0;
       result_valid_q <= 1'b0;
     end else if (advance) begin
-      scaled_valid_q <= stage_valid[SlotCount];
+      scaled_valid_q <= stage_valid[DigitCount];
       result_valid_q <= scaled_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      scaled_q[0] <= stage_in[SlotCount].i * $signed({1'b0, gain});
-      scaled_q[1] <= stage_in[SlotCount].q * $signed({1'b0, gain});
+      scaled_q[0] <= stage_in[DigitCount].i * $signed({1'b0, gain});
+      scaled_q[1] <= stage_in[DigitCount].q * $signed({1'b0, gain});
       result_q.i  <= round_sat16(scaled_q[0]);
       result_q.q  <= round_sat16(scaled_q[1]);
     end
@@ -237,6 +293,7 @@ module ckd_tdec
       .clear_i      (clear),
       .points_i     (points),
       .active_i     (active),
+      .radix_i      (radix),
       .increment_i  (increment),
       .write_i      (write),
       .write_ready_o(writer_ready),
@@ -266,7 +323,7 @@ module ckd_tdec
 
   assign out_valid_o = record_valid;
   assign clear = flush_i || (out_valid_o && out_ready_i && record.last_of_job);
-  assign idle_o = !ending_q && (in_count_q == out_count_q) && (entry_count == '0) && reorder_idle;
+  assign idle_o = !port_ended_q && !input_valid && !ending_q && (in_count_q == out_count_q) && (entry_count == '0) && reorder_idle;
 
 `ifndef SYNTHESIS
   input_held :
@@ -285,12 +342,12 @@ module ckd_tdec
 
   job_end_closes_symbol :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    accept && eq_i.data && eq_i.last_of_job |-> eq_i.last_of_symbol)
+    accept && in_q.data && in_q.last_of_job |-> in_q.last_of_symbol)
   else $error("ckd_tdec: job ends inside a symbol");
 
   symbol_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    take_sample |-> (eq_i.last_of_symbol == (symbol_count_q == points - 1'b1)))
+    take_sample |-> (in_q.last_of_symbol == (symbol_count_q == points - 1'b1)))
   else $error("ckd_tdec: symbol length differs from 12 times the prb count");
 
   no_sample_during_flush :

@@ -46,6 +46,7 @@ ckd_eq.sv
 ckd_tdec_twiddle_pkg.sv
 ckd_tdec_pkg.sv
 ckd_tdec_bfly.sv
+ckd_tdec_twiddle.sv
 ckd_tdec_stage.sv
 ckd_tdec_point.sv
 ckd_tdec_plan.sv
