@@ -291,29 +291,26 @@ of the float model lies beyond the 8-bit range, so no ratio can be seen there.
      - 10 dB
      - 20 dB
    * - QPSK
-     - 1.001 (13824 LLRs)
+     - 1.000 (13824 LLRs)
      - 1.000 (903 LLRs)
      - no unclipped LLR
    * - 16QAM
-     - 1.001 (27645 LLRs)
+     - 1.000 (27645 LLRs)
      - 1.000 (19741 LLRs)
      - 0.996 (426 LLRs)
    * - 64QAM
-     - 0.997 (41472 LLRs)
+     - 0.998 (41472 LLRs)
      - 0.999 (35666 LLRs)
      - 0.999 (14985 LLRs)
    * - 256QAM
-     - 0.994 (55296 LLRs)
+     - 0.989 (55296 LLRs)
      - 1.002 (47033 LLRs)
      - 0.998 (27533 LLRs)
 
-The ratio table and the figures in the results below were measured on RTL
-whose ckd_llr still forms the integer gain ``gq = usat(rnd(sinr * Kn, 16),
-24)`` instead of the 12-bit mantissa and exponent of the numerics chapter, and
-are to be measured again with that gain. In the same runs the testbench's
-fixed-point comparison failed for that reason on 3 of the 4 ``four_layers``
-points of ``make accuracy-test`` and on 36 of its 48 in ``make accuracy``, with
-LLRs 2 to 3 LSB apart, while every record matched.
+A pooled ratio hides the rounding of single gains. It moved by at most 0.005
+when the integer gain of the earlier design was replaced by the 12-bit mantissa
+and exponent, and the unit bench of ckd_llr checks the gain bit for bit at its
+corners.
 
 Formal proofs
 -------------
