@@ -38,24 +38,10 @@ Failing tests
        small job is proven. The gate property holds in every simulation
        through the concurrent assertions in ``ckd_top``.
 
-Weaknesses
-----------
+Missed targets
+--------------
 
-* Mutant m17 (``>>>`` to ``>>`` in the CORDIC input scaling of
-  ckd_tint_cfo) survives and is waived. The shift keeps bits length-15 up to
-  length of the 38-bit correlation, and a logical shift differs only in bits
-  that reach the kept ones when the magnitude needs all 38 bits, which the
-  unit's ``magnitude_fits`` assertion excludes. The argument is written in
-  the table; an equivalence proof did not finish in 15 minutes.
-* The ckd_eq weight RAM uses about 65 % of its macro bits (273 of 320 rows,
-  196 of 256 columns), because a PRB's weights are read in one cycle and a
-  273-word array does not tile the 64-word macros.
-* ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
-  about 6e-5 low for a power-of-two PRB count, which moves the segment SINR
-  by up to about 10 % above 30 dB.
-* The covariance is kept in units of 64 grid LSB², which is coarse when the
-  noise is small against the signal. The cases use a diagonal loading of 4.
-* ckd_wgt is still over its share of the size budget (about 100,000 cells
+* ckd_wgt is over its share of the size budget (about 100,000 cells
   and 8,000 flip-flops). The LDL and substitution engines share their
   multipliers between solves, but the substitution engine keeps Z, X and the
   accumulators of both its solves in registers, every limb multiplier
@@ -87,6 +73,30 @@ Weaknesses
 
   Moving Z, X and the accumulators into register files and running the build
   and output multiplies on the shared units are the open steps.
+* ckd_tdec is over its share of the size budget (about 80,000 cells and
+  6,000 flip-flops). Synthesized alone (``make synth SYNTH_TOPS=ckd_tdec``)
+  it holds 292,827 cells, 12,358 flip-flops and 64 macros, with 815 ps of
+  setup slack. Its six stage slots and final point keep about 80 adders per
+  slot in the butterflies, and 2,808 flops hold stage banks of 15 words or
+  fewer, which the RAM wrappers keep in flops below 4,096 bits.
+
+Weaknesses
+----------
+
+* Mutant m17 (``>>>`` to ``>>`` in the CORDIC input scaling of
+  ckd_tint_cfo) survives and is waived. The shift keeps bits length-15 up to
+  length of the 38-bit correlation, and a logical shift differs only in bits
+  that reach the kept ones when the magnitude needs all 38 bits, which the
+  unit's ``magnitude_fits`` assertion excludes. The argument is written in
+  the table; an equivalence proof did not finish in 15 minutes.
+* The ckd_eq weight RAM uses about 65 % of its macro bits (273 of 320 rows,
+  196 of 256 columns), because a PRB's weights are read in one cycle and a
+  273-word array does not tile the 64-word macros.
+* ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
+  about 6e-5 low for a power-of-two PRB count, which moves the segment SINR
+  by up to about 10 % above 30 dB.
+* The covariance is kept in units of 64 grid LSB², which is coarse when the
+  noise is small against the signal. The cases use a diagonal loading of 4.
 * The ckd_wgt unit bench bounds the weight error by 2^-10 + 2^10 / λmin(An),
   a bound fitted to the reference's results over 60 seeds, not derived.
 * ckd_fint holds the LS stream for up to 13 cycles at the end of each position
@@ -95,9 +105,6 @@ Weaknesses
   ends its CFO sweep about 4 cycles per PRB (about 1,100 cycles at 273 PRBs)
   after the last channel transfer. Jobs of up to three positions are not
   delayed.
-* The weight RAM of ckd_eq (eight arrays of 273 × 196 bits) uses 65 % of the
-  bits of the forty 64 × 256 macros it is tiled onto, because its words are
-  not yet shaped to whole macros.
 * The FIR coefficient banks of ckd_cmd (3,584 bits) and the pilot window of
   ckd_fint (3,584 bits) stay flops. The bank reaches ckd_fint as part of the
   job struct, and the window is read in full every cycle.
@@ -111,6 +118,3 @@ Weaknesses
   run in the ckd_dmrs and ckd_dma benches only. Each pair takes both sequence
   banks, so the fill of the next pair waits for the last pilot of the current
   one and the pilot stream stops for the fill, about 2·6N/8 beats per pair.
-* The DMRS position table rows for double-symbol duration 4 and for mapping
-  type B durations 5 to 7 were typed from the standard and have been checked
-  against one other reading of it only.

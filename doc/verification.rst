@@ -566,7 +566,7 @@ Results
      - Value
      - Measured by
    * - Use case 1 job, descriptor fetch to record (limit 90,000)
-     - 77,438 cycles
+     - 77,527 cycles
      - ``make tb-test``, ``case_full_band_uc1``
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
      - 8.1 %
