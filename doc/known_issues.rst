@@ -17,11 +17,10 @@ Features not built
    * - Coverage target
      - ``make coverage`` is not written yet.
    * - Synthesis and layout
-     - ``make synth`` runs, but the whole top level has not been synthesized
-       to the end, and ckd_wgt alone ran out of memory in abc. Ten units
-       synthesized alone meet 2.78 ns before placement (doc/synthesis.rst)
-       and hold 2.55 million cells, far past the size that the layout flow
-       can take whole, so ``make pnr`` does not exist yet.
+     - ``make synth`` of the whole ``ckd_top`` has not run to the end
+       (doc/synthesis.rst), so the block's size and its paths between units
+       are known only from units synthesized alone. ``make pnr`` does not
+       exist yet.
 
 Failing tests
 -------------
@@ -41,15 +40,21 @@ Failing tests
 Missed targets
 --------------
 
-* ckd_wgt is over its share of the size budget (about 100,000 cells
-  and 8,000 flip-flops). The LDL and substitution engines share their
-  multipliers between solves, but the substitution engine keeps Z, X and the
+* Size and leakage budget. The units synthesized alone (doc/synthesis.rst)
+  sum to about 2.42 million cells and 127,000 flip-flops, against the
+  architecture's budget of 1.2 million cells and macros and 80,000
+  flip-flops for ``make synth`` of ``ckd_top``. The sum is not a top-level
+  figure, because the top has not been synthesized to the end. The largest
+  units are ckd_wgt, ckd_fint, ckd_tdec, ckd_eq and ckd_ls.
+* ckd_wgt holds about a quarter of the cells. The LDL and substitution
+  engines share their multipliers between solves, but the substitution
+  engine keeps Z, X and the
   accumulators of both its solves in registers, every limb multiplier
   registers its partial products, and the build and output stages keep
   multipliers of their own. ``make synth SYNTH_TOPS=ckd_wgt`` still ends with
   abc stopped by the kernel on the shared build machines, so the stages were
   synthesized as tops of their own with the same settings. Each meets
-  2.78 ns before placement with at least 698 ps of setup slack, and together
+  2.78 ns before placement with at least 699 ps of setup slack, and together
   they hold about 644,000 cells and 30,400 registers.
 
   .. list-table::
@@ -73,9 +78,8 @@ Missed targets
 
   Moving Z, X and the accumulators into register files and running the build
   and output multiplies on the shared units are the open steps.
-* ckd_tdec is over its share of the size budget (about 80,000 cells and
-  6,000 flip-flops). Synthesized alone (``make synth SYNTH_TOPS=ckd_tdec``)
-  it holds 292,827 cells, 12,358 flip-flops and 64 macros, with 815 ps of
+* ckd_tdec is the third largest unit. Synthesized alone (``make synth
+  SYNTH_TOPS=ckd_tdec``) it holds 292,827 cells, 12,358 flip-flops and 64 macros, with 815 ps of
   setup slack. Its six stage slots and final point keep about 80 adders per
   slot in the butterflies, and 2,808 flops hold stage banks of 15 words or
   fewer, which the RAM wrappers keep in flops below 4,096 bits.

@@ -31,11 +31,16 @@ Flow settings
      - WC (slow) for synthesis and timing, BC (fast) is loaded alongside. The
        macro Liberty files have a single corner and serve both.
    * - Mapping
-     - ``SYNTH_ARGS = -noabc`` for the generic pass, abc's area script for
-       the cell mapping (``ABC_AREA = 1``) and an empty adder map.
+     - ``SYNTH_ARGS = -noabc -booth`` for the generic pass, so multipliers
+       are Booth encoded, abc's area script for the cell mapping
+       (``ABC_AREA = 1``) and an empty adder map.
    * - Hierarchy
-     - Flat. Flops and macros keep their instance path, so paths are sorted
-       by unit from their endpoint name.
+     - In a ``ckd_top`` run every unit, and every stage module of a unit's
+       own (``ckd_wgt_subst`` in ``u_wgt``, for example), is kept as a module
+       through flattening, so abc maps one of them at a time. Flat mapping of
+       the whole top, and of ckd_wgt alone, does not fit in the machine's
+       memory. Leaf modules are flattened into their parents. A unit run is
+       flattened whole.
    * - Constant tables
      - A canonicalize hook (``bmuxmap``) turns constant tables such as the
        quarter-wave sine table into multiplexers. Otherwise yosys infers them
@@ -98,200 +103,118 @@ OpenROAD with a report script that it writes to ``build/synth/scripts/``. The
 report is ``build/synth/reports/asap7/<top>/base/synth_timing_wc.rpt``. It
 contains the cell count, area, register count and macros, the worst setup
 and hold slack, the worst register-to-register path, the worst setup path
-into each first-level instance with its start, end, slack and depth, the 20
-worst setup endpoints and the three worst paths in full. The target fails
+into each first-level instance with its start, end, slack and depth, a table
+of cells, area, registers, macros and macro bits per first-level instance
+(per unit in a ``ckd_top`` run) with the totals against the size budget, the
+macros by instance, the 20 worst setup endpoints, and the three worst setup
+and hold paths in full. The target fails
 if synthesis fails, if the report script fails or if the report lacks its
 last line. The yosys cell statistics are in ``synth_stat.txt`` next to it.
 
 Results
 -------
 
-The figures below were measured by ``make synth`` on an earlier state of the
-RTL, before the last changes to the clock-gate control in ckd_cmd, to the
-abort path of ckd_dma and to ckd_wgt_out, and have not been rerun on the
-committed design. The top level elaborates from ``rtl/ckd_top.f``,
-but its full synthesis was not run to the end. The units alone took about
-100 minutes of synthesis on the shared build machines, and ``ckd_wgt`` alone
-exhausted their memory. Each unit was therefore synthesized alone with
-``SYNTH_TOPS``, with the settings and constraints above. ``ckd_ls`` was mapped with abc's speed script and every
-other unit with the area script. ``ckd_wgt`` did not complete, because abc
-was stopped by the kernel when memory ran out at 8.1 GB during its mapping.
+The whole ``ckd_top`` has not yet been synthesized to the end. A ``make
+synth`` run of the design before the size work of this release was stopped
+by the kernel for lack of memory in yosys's technology mapping, with 7.1 GB in
+use, while other builds shared the machine. That run mapped the top flat,
+which is why a top run now keeps each unit and stage as a module. A run of the
+present design with that setting had not finished its generic synthesis after
+25 minutes and is not reported here.
 
-Cells count every instance, macros included, and area is the sum of their
-footprints. Depth counts the cells on a path, buffers included, without the
-launching flop or macro. Wires carry no delay before placement, and
-high-fanout nets are not yet buffered. The ten units measured hold 2.55
-million cells and 0.44 mm² without ``ckd_wgt``.
+The figures below come from ``make synth SYNTH_TOPS=<unit>``, each unit
+synthesized alone with the settings and constraints above, on the unit's
+final RTL. They are not from one run, and three things differ between them.
+The runs of ckd_cmd, ckd_fint, ckd_tint and ckd_cov used ``-booth`` and the
+whole-macro RAM wrappers, and the others did not. ckd_dma, ckd_ls and
+ckd_dmrs were measured with the earlier RAM wrappers, which built rows past
+the last whole macro from flops. The ckd_wgt unit run was stopped by the
+kernel in abc at 9.3 GB, so its four stages were synthesized as tops of their
+own and are listed with their sum. Cells count every instance, macros
+included. Registers count edge-triggered flops.
 
-.. list-table:: Size
+.. list-table:: Units synthesized alone (``make synth SYNTH_TOPS=<unit>``)
    :header-rows: 1
-   :widths: 14 12 14 12 48
+   :widths: 16 14 14 10 16
 
    * - Unit
      - Cells
-     - Area (µm²)
      - Registers
-     - RAM macros
+     - Macros
+     - Worst setup slack (ps)
    * - ckd_cmd
-     - 61,860
-     - 12,055
-     - 12,032
-     - 2 × fakeram7_64x256
+     - 50,512
+     - 8,072
+     - 2
+     - 1,019
    * - ckd_dma
-     - 111,127
-     - 20,874
-     - 18,126
-     - 20 × fakeregfile_32x46, 16 × fakeregfile_64x64
+     - 103,872
+     - 15,639
+     - 40
+     - 636
    * - ckd_dmrs
-     - 20,134
-     - 2,529
-     - 1,181
-     - none
+     - 21,583
+     - 1,306
+     - 2
+     - 1,363
    * - ckd_ls
-     - 249,318
-     - 30,403
-     - 12,225
-     - none
+     - 219,398
+     - 11,529
+     - 0
+     - 725
    * - ckd_fint
-     - 503,980
-     - 58,457
-     - 21,024
-     - 4 × fakeregfile_128x64
+     - 376,457
+     - 17,258
+     - 12
+     - 1,180
    * - ckd_tint
-     - 260,465
-     - 55,429
-     - 11,310
-     - 2 × fakeram7_128x64, 8 × fakeram7_256x256, 2 × fakeram7_64x256
-   * - ckd_cov
-     - 233,469
-     - 42,937
-     - 10,945
-     - 2 × fakeram7_128x64, 10 × fakeram7_64x256
-   * - ckd_eq
-     - 357,810
-     - 97,674
-     - 39,306
-     - 32 × fakeram7_64x256
-   * - ckd_tdec
-     - 550,856
-     - 90,896
-     - 65,225
-     - 26 × fakeram7_256x32, 25 × fakeregfile_128x64, 9 × fakeregfile_64x64
-   * - ckd_llr
-     - 201,307
-     - 24,295
-     - 8,586
-     - none
-
-.. list-table:: Worst setup paths
-   :header-rows: 1
-   :widths: 14 50 12 8 16
-
-   * - Unit
-     - Worst path (start to end)
-     - Slack (ps)
-     - Depth
-     - Register to register slack (ps)
-   * - ckd_cmd
-     - ``unit_idle_i`` to ``clk_en_o``
-     - 1006
-     - 3
-     - 1578
-   * - ckd_dma
-     - ``abort_i`` to ``status_o``
-     - 706
-     - 7
-     - 1419
-   * - ckd_dmrs
-     - ``job_i`` to ``u_cinit.crb_q``
-     - 1448
+     - 133,000
+     - 6,466
      - 13
-     - 2030
-   * - ckd_ls
-     - ``pilot_i`` to ``phase_low_q``
-     - 323
-     - 37
-     - 971
-   * - ckd_fint
-     - ``resid_est_ready_i`` to ``u_resid.u_delay.g_ram.stored_q``
-     - 1193
-     - 19
-     - 1391
-   * - ckd_tint
-     - ``chan_valid_i`` to ``u_chan_ram`` (flop rows)
-     - 877
-     - 16
-     - 1484
+     - 948
    * - ckd_cov
-     - ``cov_req_i`` to ``u_cov_ram`` (flop rows)
-     - 954
-     - 18
-     - 1461
+     - 195,882
+     - 9,777
+     - 13
+     - 995
+   * - ckd_wgt (sum of ckd_wgt_build, _ldl, _subst, _out)
+     - 643,852
+     - 30,392
+     - 2 (in the unit top, not measured)
+     - 699
    * - ckd_eq
-     - ``job_i`` to ``grid_ready_o``
-     - 726
-     - 11
-     - 1556
+     - 240,533
+     - 8,357
+     - 40
+     - 720
    * - ckd_tdec
-     - ``job_i`` to the address of a ``u_reorder`` macro
-     - 575
-     - 16
-     - 1245
+     - 292,827
+     - 12,358
+     - 64
+     - 815
    * - ckd_llr
-     - ``job_i`` to ``g_layer[0].u_demap.u_product_q``
-     - 795
-     - 32
-     - 1521
+     - 142,127
+     - 5,841
+     - 0
+     - 805
+   * - sum
+     - 2,420,043
+     - 126,995
+     - 188
+     -
+   * - budget for ``ckd_top``
+     - 1,200,000
+     - 80,000
+     -
+     - 0
 
-Failing paths
--------------
+The sum of the units is about twice the cell budget and 1.6 times the
+flip-flop budget. Before this release the ten units other than ckd_wgt held
+2.55 million cells alone. No setup path fails in any unit run. Hold slack was
+read from the ckd_tdec run only, where it is 38 ps. A unit run times
+the unit's ports against the port budgets of the constraints, so paths that
+cross units are estimates until the top is synthesized. The decoded job
+(``job_i``) is held for a whole job, and its paths are timed as single-cycle
+paths all the same.
 
-No setup or hold path fails at the slow corner in the units measured, and
-the worst hold slack is 28 ps (``ckd_cmd``). A unit run applies the port
-budgets of the constraints at the unit's own ports. Inside the block those
-ports connect to other units, so the port paths of a unit run are an
-estimate until the top level is synthesized. The decoded job (``job_i``) is
-held for a whole job, and its paths are timed as single-cycle paths all the
-same.
-
-The paths with the least margin are listed below. They are the first
-candidates for an extra register if wiring uses up the slack after
-placement. Several of them end in small cells that drive the pins of many
-macros, which the flow buffers during floorplan repair.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 40 12 36
-
-   * - Unit
-     - Path
-     - Slack (ps)
-     - Cause
-   * - ckd_ls
-     - ``pilot_i.sc`` minus ``first_sc_q``, times ``slope_q``, into
-       ``phase_low_q``
-     - 323
-     - The subtract on an unregistered input and the multiply share one
-       stage (depth 37, with abc's speed script). Registering ``k_in`` gives
-       the multiply a stage of its own.
-   * - ckd_tdec
-     - ``job_i`` to the address pins of the ``u_reorder`` macros
-     - 575
-     - The address is decoded from job fields in the cycle it is applied,
-       and single ``AND2x2`` and ``AO21x1`` cells drive 65 to 69 fF of macro
-       pins with slews up to 640 ps.
-   * - ckd_dma
-     - ``abort_i`` to ``status_o``
-     - 706
-     - An input reaches an output through seven cells, so the path uses
-       both port budgets.
-   * - ckd_eq
-     - ``job_i`` to ``grid_ready_o``
-     - 726
-     - Same as above, through eleven cells.
-   * - ckd_tint, ckd_cov
-     - Request port into the flop rows that ``ckd_ram_sp`` adds below its
-       macros (``u_chan_ram``, ``u_cov_ram``)
-     - 877, 954
-     - One ``INVx1`` or ``BUFx2`` drives 51 to 62 fF of macro and row pins,
-       with a slew of 450 to 730 ps.
+doc/known_issues.rst lists the size and timing work that is still open.
