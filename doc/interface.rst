@@ -857,6 +857,6 @@ Requests that meet
    * - AXI4 response with nothing outstanding
      - Dropped, ``UNEXPECTED`` set.
    * - AXI4-Lite read and write in the same cycle
-     - Both are served. The read goes first and returns the old value, and the write takes effect two cycles later, once the read's data is registered.
+     - Both are served. The read goes first and returns the old value, and the write takes effect two cycles later at the earliest, once the read's data is registered.
    * - W1C write of a status bit in the cycle the block sets it
      - The bit stays set.
