@@ -547,6 +547,11 @@ under that input contract did not finish within 15 minutes, with abc pdr or
 with k-induction, so the equivalence rests on the argument, not on a proof.
 It is listed in doc/known_issues.rst.
 
+Row m31 leaves ckd_wgt, ckd_tint and ckd_cov clocked after the last segment is
+solved and changes no output. The ckd_cmd bench catches it, because once the
+bench has signalled the last solve and those units report idle, their clock
+enables must be low within four cycles and stay low until the job ends.
+
 CI runs the rows of every unit (target ``mutants-ci``) from ``make test``, with
 half the
 cores as parallel jobs. One row takes 40 s to 5 minutes, most of it the

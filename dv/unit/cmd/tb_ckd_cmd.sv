@@ -4,6 +4,7 @@ module tb_ckd_cmd;
   localparam int unsigned GateCloseCycles = 64;
   localparam int unsigned TimeoutCycles = 400000;
   localparam int unsigned CycleSlack = 4;
+  localparam int unsigned SolveCloseCycles = 4;
   localparam logic [63:0] DringBase = 64'h0000_1234_0001_0000;
   localparam logic [63:0] CringBase = 64'h0000_0042_0800_0040;
 
@@ -41,6 +42,8 @@ module tb_ckd_cmd;
   logic report_valid;
   logic report_ready;
   report_t report;
+  logic est_done;
+  logic solve_done;
   logic [NumUnits-1:0] unit_idle;
   logic [NumUnits-1:0] clk_en;
 
@@ -72,8 +75,8 @@ module tb_ckd_cmd;
       .report_valid_i   (report_valid),
       .report_ready_o   (report_ready),
       .report_i         (report),
-      .est_done_i       (1'b0),
-      .solve_done_i     (1'b0),
+      .est_done_i       (est_done),
+      .solve_done_i     (solve_done),
       .unit_idle_i      (unit_idle),
       .clk_en_o         (clk_en)
   );
@@ -474,6 +477,7 @@ module tb_ckd_cmd;
   gather_cmd_t gathers[$];
   gather_cmd_t pilots[$];
   bit units_busy = 0;
+  bit solvers_idle = 0;
   int dmrs_busy = 0;
   bit tdec_clocked_dfts = 0;
   bit tdec_clocked_cp = 0;
@@ -506,6 +510,11 @@ module tb_ckd_cmd;
       unit_idle[UnitTdec] = 1'b1;
     end
     unit_idle[UnitDmrs] = (dmrs_busy == 0);
+    if (solvers_idle) begin
+      unit_idle[UnitTint] = 1'b1;
+      unit_idle[UnitCov]  = 1'b1;
+      unit_idle[UnitWgt]  = 1'b1;
+    end
   end
 
   function automatic bit chance();
@@ -684,6 +693,61 @@ module tb_ckd_cmd;
         dmrs_busy  = 0;
         flushes++;
         check_commands();
+      end
+    end
+  end
+
+  // channel and weight stream stand-in
+  int est_done_in = -1;
+  int solve_done_in = -1;
+  int solvers_idle_in = -1;
+  int unsigned solved_cycles = 0;
+  int unsigned solved_windows = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_done   <= 1'b0;
+      solve_done <= 1'b0;
+      est_done_in = -1;
+      solve_done_in = -1;
+      solvers_idle_in = -1;
+      solvers_idle = 0;
+      solved_cycles = 0;
+    end else begin
+      est_done   <= 1'b0;
+      solve_done <= 1'b0;
+
+      // solve gates closed until the job ends
+      if (flush || dma_abort) begin
+        est_done_in = -1;
+        solve_done_in = -1;
+        solvers_idle_in = -1;
+        solvers_idle = 0;
+        solved_cycles = 0;
+      end else if (solvers_idle) begin
+        if (solved_cycles >= SolveCloseCycles) begin
+          `CHECK(clk_en[UnitWgt:UnitTint] == '0,
+                 $sformatf("ckd_wgt, ckd_cov or ckd_tint clocked after the last solve: %b", clk_en))
+        end
+        if (solved_cycles == SolveCloseCycles) solved_windows++;
+        solved_cycles++;
+      end
+
+      // last_of_est transfer, then the last segment header
+      if (est_done_in == 0) begin
+        est_done <= 1'b1;
+        solve_done_in = $urandom_range(4, 30);
+      end
+      if (solve_done_in == 0) begin
+        solve_done <= 1'b1;
+        solvers_idle_in = $urandom_range(0, 8);
+      end
+      if (solvers_idle_in == 0) solvers_idle = 1;
+      if (est_done_in >= 0) est_done_in--;
+      if (solve_done_in >= 0) solve_done_in--;
+      if (solvers_idle_in >= 0) solvers_idle_in--;
+      if (gather_valid && gather_ready && gather.pass == PassEst2 && gather.last_of_pass) begin
+        est_done_in = $urandom_range(2, 20);
       end
     end
   end
@@ -1587,12 +1651,14 @@ module tb_ckd_cmd;
     test_coefficients();
     test_reset_mid_traffic();
     `CHECK(expected.size() == 0, $sformatf("%0d records never written", expected.size()))
+    `CHECK(solved_windows != 0, "no job reached its solve gate check")
+    `CHECK(dmrs_enabled_in_job < job_cycles_in_run, "ckd_dmrs clocked through every job")
+    `CHECK(tdec_clocked_dfts && !tdec_clocked_cp, "ckd_tdec gate does not follow the waveform")
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors", errors);
     end
-    `CHECK(dmrs_enabled_in_job < job_cycles_in_run, "ckd_dmrs clocked through every job")
-    `CHECK(tdec_clocked_dfts && !tdec_clocked_cp, "ckd_tdec gate does not follow the waveform")
-    $display("PASS: %0d records and %0d command sequences checked", records_total, jobs_compared);
+    $display("PASS: %0d records, %0d command sequences and %0d solve gate windows checked",
+             records_total, jobs_compared, solved_windows);
     $finish;
   end
 
