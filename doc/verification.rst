@@ -461,11 +461,17 @@ gone, one that does not build (a Verilator error in the copy) as not
 building, and a run cut off by the wall-clock limit as undecided. Gone and
 non-building rows leave the table, later draws only append rows
 (``draw.py`` keeps every existing row), and at most two surviving rows may
-carry a waiver, each with an equivalence proof. ``make mutants`` fails on any
+carry a waiver, each with its reason. ``make mutants`` fails on any
 survivor without a waiver, any undecided run and any harness error.
 
-The last run of all 30 rows killed 29. Every row built and every row's old
-text was found, so the table still holds the 30 rows of the first draw.
+The first draw of 30 rows was run once on the design before its size work.
+That work removed the lines of three rows (m11 in ckd_ls, m27 and m28 in
+ckd_tdec_bfly), which left the table, and a second draw with the same seed
+appended three rows (m31 to m33, from the groups with the most candidates),
+so the table holds 30 rows, 16 of them control. In the last runs on the
+present design (``make mutants-ci`` in a clean-clone CI run, and m31 alone
+after its bench check was added) 29 rows were killed and m17 survives with
+its waiver.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -477,8 +483,8 @@ text was found, so the table still holds the 30 rows of the first draw.
      - Survived
      - Bench
    * - ckd_cmd
-     - 3
-     - 3
+     - 4
+     - 4
      - 0
      - ``dv/unit/cmd``
    * - ckd_cmd_decode
@@ -487,8 +493,8 @@ text was found, so the table still holds the 30 rows of the first draw.
      - 0
      - ``dv/unit/decode``
    * - ckd_dma
-     - 3
-     - 3
+     - 4
+     - 4
      - 0
      - ``dv/unit/dma``
    * - ckd_dmrs
@@ -497,8 +503,8 @@ text was found, so the table still holds the 30 rows of the first draw.
      - 0
      - ``dv/unit/dmrs``
    * - ckd_ls
-     - 2
-     - 2
+     - 1
+     - 1
      - 0
      - ``dv/unit/ls``
    * - ckd_fint
@@ -517,8 +523,8 @@ text was found, so the table still holds the 30 rows of the first draw.
      - 0
      - ``dv/unit/cov``
    * - ckd_wgt
-     - 3
-     - 3
+     - 4
+     - 4
      - 0
      - ``dv/unit/wgt``
    * - ckd_eq
@@ -527,8 +533,8 @@ text was found, so the table still holds the 30 rows of the first draw.
      - 0
      - ``dv/unit/eq``
    * - ckd_tdec
-     - 3
-     - 3
+     - 1
+     - 1
      - 0
      - ``dv/unit/tdec``
    * - ckd_llr
@@ -553,8 +559,7 @@ bench has signalled the last solve and those units report idle, their clock
 enables must be low within four cycles and stay low until the job ends.
 
 CI runs the rows of every unit (target ``mutants-ci``) from ``make test``, with
-half the
-cores as parallel jobs. One row takes 40 s to 5 minutes, most of it the
+half the cores as parallel jobs. One row takes 40 s to 5 minutes, most of it the
 bench's Verilator build. The last run of the 30 rows (``make mutants``, mostly
 with one job) took about 55 minutes on a shared, heavily loaded machine, so
 the CI share is expected to take about ten minutes with four jobs on eight
