@@ -41,6 +41,7 @@ completion rings in memory and an AXI4-Lite register file.
 | doc/leaf_library.rst | shared leaf modules and RAM macro mapping |
 | doc/verification.rst | test plan and what has been run |
 | doc/design_review.rst | review findings and the tests that cover them |
+| doc/synthesis.rst | synthesis flow, constraints and size and timing results |
 | doc/known_issues.rst | open failures, unbuilt features and missed targets |
 | sw/ckd_regs.h | register and memory-layout header for firmware |
 
@@ -58,9 +59,11 @@ whole design into Yosys and fails on a latch, a combinational loop or an
 undriven or multiply driven net. `test` installs the Python packages the model
 imports (py3gpp, pytest) into a virtual environment under build/, runs the
 model's own tests, every unit bench, the top-level testbench on the model's
-cases and the directed tests, the unit-level SymbiYosys proofs and the CI share
-of the mutants. `make formal` runs every proof and `make mutants` every mutant,
-as doc/verification.rst describes. The tools are those of the rtl-flow machine
+cases and the directed tests, the use case 2 accuracy cases at a reduced size,
+the unit-level SymbiYosys proofs and the CI share of the mutants. `make
+formal` runs every proof, `make mutants` every mutant and `make accuracy` the
+full accuracy sweep, as doc/verification.rst describes. `make synth` runs the
+OpenROAD flow's synthesis for ASAP7 (doc/synthesis.rst). The tools are those of the rtl-flow machine
 image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible and
 Python 3.11 with NumPy.
 
