@@ -388,7 +388,7 @@ sets the completion ring base, both rings to two entries, the JOB_DONE and
 JOB_ERROR interrupts, CTRL.ENABLE and then DRING_PROD to 1, which is the
 doorbell. In the gate proof the script is followed by writes of free data, at
 free times, to ABORT, CTRL, DRING_PROD and SLOT_READY. DFT-s-OFDM descriptors
-are excluded because their sequence pilots are not built. Each clock gate
+are excluded, so the proofs do not reach the sequence path. Each clock gate
 becomes a clock enable of the flip-flops and memory write ports behind it
 (``formalff -declockgate`` and ``dv/formal/top/declock_memory.py``), so the
 model has one clock.
