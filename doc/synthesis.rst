@@ -119,8 +119,10 @@ synth`` run of the design before the size work of this release was stopped
 by the kernel for lack of memory in yosys's technology mapping, with 7.1 GB in
 use, while other builds shared the machine. That run mapped the top flat,
 which is why a top run now keeps each unit and stage as a module. A run of the
-present design with that setting had not finished its generic synthesis after
-25 minutes and is not reported here.
+present design with that setting passed generic synthesis, technology mapping
+and flip-flop mapping in about 55 minutes, using under 7 GB, and abc had
+mapped 20 of its 39 modules after 65 minutes, when the run was stopped.
+It is not reported here because it did not finish.
 
 The figures below come from ``make synth SYNTH_TOPS=<unit>``, each unit
 synthesized alone with the settings and constraints above, on the unit's
