@@ -121,7 +121,7 @@ use, while other builds shared the machine. That run mapped the top flat,
 which is why a top run now keeps each unit and stage as a module. A run of the
 present design with that setting passed generic synthesis, technology mapping
 and flip-flop mapping in about 55 minutes, using under 7 GB, and abc had
-mapped 20 of its 39 modules after 65 minutes, when the run was stopped.
+mapped 21 of its 39 modules after 75 minutes, when the run was stopped.
 It is not reported here because it did not finish.
 
 The figures below come from ``make synth SYNTH_TOPS=<unit>``, each unit
