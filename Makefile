@@ -6,7 +6,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 
 UNIT_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)))
 
-.PHONY: all lint elab test unit-test formal formal-ci mutants mutants-ci clean
+.PHONY: all lint elab test unit-test formal formal-ci mutants clean
 
 all: lint elab test
 
@@ -51,7 +51,7 @@ unit-test: model-deps
 	@dv/run_suite.sh $(UNIT_DIRS)
 
 test: model-deps
-	@dv/run_suite.sh tb-all model-test $(UNIT_DIRS) formal-ci mutants-ci
+	@dv/run_suite.sh tb-all model-test $(UNIT_DIRS) formal-ci mutants
 
 # one suite item, so the testbench is built once for both
 .PHONY: tb-all
@@ -59,26 +59,24 @@ tb-all: tb-test accuracy-test
 
 FORMAL_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/formal/*/Makefile)))
 
+# proofs of the listed folders; a failing proof does not stop the others
+run_proofs = @status=0; for dir in $(1); do $(MAKE) -C $$dir formal || status=1; done; exit $$status
+
 # every proof; doc/verification.rst gives each one's run time
 formal:
-	@status=0; for dir in $(FORMAL_DIRS); do $(MAKE) -C $$dir formal || status=1; done; exit $$status
+	$(call run_proofs,$(FORMAL_DIRS))
 
 # the proofs that fit in CI; the top-level proofs run only under make formal
 FORMAL_CI_DIRS := dv/formal/dmrs_jump dv/formal/dma
 
 formal-ci:
-	@status=0; for dir in $(FORMAL_CI_DIRS); do $(MAKE) -C $$dir formal || status=1; done; exit $$status
+	$(call run_proofs,$(FORMAL_CI_DIRS))
 
-# mutants: every row of dv/mutants/mutants.tsv, or in CI the rows of the units listed here
-MUTANT_JOBS     ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
-MUTANT_CI_UNITS := cmd,decode,dma,dmrs,ls,fint,tint,cov,wgt,eq,tdec,llr
+# every row of dv/mutants/mutants.tsv, which make test runs too
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 
 mutants: model-deps
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --out $(BUILD)/mutants
-
-mutants-ci: model-deps
-	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_CI_UNITS) \
-	  --out $(BUILD)/mutants_ci
 
 clean:
 	rm -rf $(BUILD)

@@ -469,7 +469,7 @@ That work removed the lines of three rows (m11 in ckd_ls, m27 and m28 in
 ckd_tdec_bfly), which left the table, and a second draw with the same seed
 appended three rows (m31 to m33, from the groups with the most candidates),
 so the table holds 30 rows, 16 of them control. In the last runs on the
-present design (``make mutants-ci`` in a clean-clone CI run, and m31 alone
+present design (the mutant rows of a clean-clone CI run, and m31 alone
 after its bench check was added) 29 rows were killed and m17 survives with
 its waiver.
 
@@ -558,12 +558,12 @@ solved and changes no output. The ckd_cmd bench catches it, because once the
 bench has signalled the last solve and those units report idle, their clock
 enables must be low within four cycles and stay low until the job ends.
 
-CI runs the rows of every unit (target ``mutants-ci``) from ``make test``, with
+CI runs every row (target ``mutants``) from ``make test``, with
 half the cores as parallel jobs. One row takes 40 s to 5 minutes, most of it the
 bench's Verilator build. The last run of the 30 rows (``make mutants``, mostly
-with one job) took about 55 minutes on a shared, heavily loaded machine, so
-the CI share is expected to take about ten minutes with four jobs on eight
-cores. That time has not been measured on an idle machine.
+with one job) took about 55 minutes on a shared, heavily loaded machine. On
+the present design ``make mutants`` with four jobs on eight cores, beside
+``make formal-ci``, took about 8 minutes and killed 29 rows, with m17 waived.
 
 Results
 -------

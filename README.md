@@ -60,8 +60,8 @@ undriven or multiply driven net. `test` installs the Python packages the model
 imports (py3gpp, pytest) into a virtual environment under build/, runs the
 model's own tests, every unit bench, the top-level testbench on the model's
 cases and the directed tests, the use case 2 accuracy cases at a reduced size,
-the unit-level SymbiYosys proofs and the CI share of the mutants. `make
-formal` runs every proof, `make mutants` every mutant and `make accuracy` the
+the unit-level SymbiYosys proofs and every mutant. `make formal` runs every
+proof, `make mutants` the mutants alone and `make accuracy` the
 full accuracy sweep, as doc/verification.rst describes. `make synth` runs the
 OpenROAD flow's synthesis for ASAP7 (doc/synthesis.rst). The tools are those of the rtl-flow machine
 image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible and
