@@ -27,7 +27,8 @@ module ckd_cov
 
   localparam int unsigned NumLayers = Cfg.NumLayers;
   localparam int unsigned NumAntennas = Cfg.NumAntennas;
-  localparam int unsigned Groups = Cfg.MaxPrbs;
+  // a one-PRB build still gets a two-word RAM and a one-bit group index
+  localparam int unsigned Groups = (Cfg.MaxPrbs > 1) ? Cfg.MaxPrbs : 2;
   localparam int unsigned GroupWidth = $clog2(Groups);
   localparam int unsigned Pairs = 6;
   localparam int unsigned Values = MaxAntennas + 2 * Pairs;

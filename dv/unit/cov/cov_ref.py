@@ -109,7 +109,7 @@ def sample(rng, style):
     return rng.randint(-2000, 2000)
 
 
-def make_job(rng, index):
+def make_job(rng, index, build_prbs):
     dfts = rng.random() < 0.15
     type2 = (not dfts) and rng.random() < 0.5
     groups = 3 if type2 else 2
@@ -120,6 +120,7 @@ def make_job(rng, index):
         n = MAX_PRBS if rng.random() < 0.3 else rng.randint(30, 60)
     else:
         n = rng.choice([1, 2, 3, rng.randint(4, 40)])
+    n = min(n, build_prbs)
     antennas = rng.randint(1, 15) if rng.random() < 0.4 else (1 << rng.randint(1, 4)) - 1
     if dfts:
         layers = 1
@@ -223,11 +224,11 @@ def expected(job, stream):
     return result
 
 
-def generate(seed, count, stim_path, expect_path):
+def generate(seed, count, stim_path, expect_path, build_prbs):
     rng = random.Random(seed)
     with open(stim_path, "w") as stim, open(expect_path, "w") as expect:
         for index in range(count):
-            job = make_job(rng, index)
+            job = make_job(rng, index, build_prbs)
             stream = entries(rng, job)
             stim.write("J %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 job["prb_start"], job["n"], job["type2"], job["cdm"], job["double"],
@@ -285,12 +286,13 @@ def main():
     parser.add_argument("mode", choices=["gen", "check"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=12)
+    parser.add_argument("--max-prbs", type=int, default=MAX_PRBS)
     parser.add_argument("--stim")
     parser.add_argument("--expect")
     parser.add_argument("--got")
     args = parser.parse_args()
     if args.mode == "gen":
-        generate(args.seed, args.jobs, args.stim, args.expect)
+        generate(args.seed, args.jobs, args.stim, args.expect, args.max_prbs)
         return 0
     return check(args.expect, args.got)
 

@@ -1,7 +1,19 @@
-module tb_ckd_cov;
+module tb_ckd_cov
   import ckd_pkg::*;
+#(
+    parameter int unsigned MaxPrbs = CfgDefault.MaxPrbs
+);
 
-  localparam cfg_t Cfg = CfgDefault;
+  localparam cfg_t Cfg = '{
+      NumAntennas: CfgDefault.NumAntennas,
+      NumLayers: CfgDefault.NumLayers,
+      MaxPrbs: MaxPrbs,
+      AddrWidth: CfgDefault.AddrWidth,
+      IdWidth: CfgDefault.IdWidth,
+      QueueDepth: CfgDefault.QueueDepth,
+      MaxReads: CfgDefault.MaxReads,
+      MaxWrites: CfgDefault.MaxWrites
+  };
   localparam longint unsigned CycleLimit = 2_000_000;
   localparam int unsigned JobFields = 14;
 
