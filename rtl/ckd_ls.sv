@@ -40,7 +40,7 @@ module ckd_ls
   localparam int unsigned PhaseWidth = 24;
   localparam int unsigned HalfPhase = PhaseWidth / 2;
   localparam int unsigned RotateWidth = 16;
-  localparam int unsigned Stages = 8;
+  localparam int unsigned Stages = 9;
   localparam int unsigned RotateSlots = (NumLayers + 1) / 2;
   localparam int unsigned DelayWidth = 2;
   localparam int unsigned Slots = 3 * ChunkPrbs;
@@ -94,21 +94,21 @@ module ckd_ls
   sc_t k_in;
   logic [NumLayers-1:0][PhaseWidth-1:0] phase_low_q;
   logic [NumLayers-1:0][HalfPhase-1:0] phase_high_q;
-  logic [NumLayers-1:0][RotateWidth-1:0] rotate_phase_q;
+  logic [NumLayers-1:0][RotateWidth-1:0] phase_neg;
   prb_t prb1_q;
   logic [PrbDivWidth-1:0] prb_product;
   prb_t prb2_q;
   logic [RemWidth-1:0] rem2_q;
   logic [RemWidth-1:0] rem_next;
-  logic [NumLayers-1:0][RotateWidth-1:0] ramp_cos;
-  logic [NumLayers-1:0][RotateWidth-1:0] ramp_sin;
+  logic [RotateSlots-1:0][RotateWidth-1:0] ramp_cos;
+  logic [RotateSlots-1:0][RotateWidth-1:0] ramp_sin;
   logic [NumAntennas-1:0][2*LsWidth-1:0] seq_ls;
   pilot_pos_t [Stages-1:3] pos_q;
   pilot_pos_t pos_next;
   logic [NumLayers-1:0][NumAntennas-1:0][2*LsWidth-1:0] ls3_q;
   logic upper_half;
   logic [NumLayers-1:0][NumAntennas-1:0][2*LsWidth-1:0] rotated;
-  ramp_cplx_t [NumLayers-1:0] ramp;
+  ramp_cplx_t [RotateSlots-1:0] ramp;
   cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] estimate;
   logic [PilotIndexWidth-1:0] emit_index_q;
   prb_t emit_prb_q;
@@ -296,15 +296,10 @@ module ckd_ls
   for (genvar l = 0; l < NumLayers; l++) begin : g_rotate_phase
     // the low bits only feed the rounding carry
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PhaseWidth-1:0] phase_neg;
+    logic [PhaseWidth-1:0] phase_full;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign phase_neg = PhaseRound - phase_low_q[l] - {phase_high_q[l], HalfPhase'(0)};
-
-    always_ff @(posedge clk_i) begin
-      if (advance && valid_q[0] && tag_q[0].pass == PassEst2 && layer_en_q[l]) begin
-        rotate_phase_q[l] <= phase_neg[PhaseWidth-1-:RotateWidth];
-      end
-    end
+    assign phase_full   = PhaseRound - phase_low_q[l] - {phase_high_q[l], HalfPhase'(0)};
+    assign phase_neg[l] = phase_full[PhaseWidth-1-:RotateWidth];
   end
 
   always_ff @(posedge clk_i) begin
@@ -326,18 +321,6 @@ module ckd_ls
       prb2_q   <= prb1_q;
       rem2_q   <= rem_next;
     end
-  end
-
-  // ramp rotator per layer
-
-  for (genvar l = 0; l < NumLayers; l++) begin : g_sincos
-    ckd_sincos u_sincos (
-        .clk_i  (clk_i),
-        .en_i   (advance && layer_en_q[l]),
-        .phase_i(rotate_phase_q[l]),
-        .cos_o  (ramp_cos[l]),
-        .sin_o  (ramp_sin[l])
-    );
   end
 
   // sequence pilots, layer 0 only. A DFT-s-OFDM job has one layer, so the last rotator
@@ -416,29 +399,19 @@ module ckd_ls
     end
   end
 
-  // stages 4 and 5: ramp removal
+  // stages 4 to 6: ramp removal
   // pass 1 multiplies by exactly one, which the 17-bit operand can hold, so both
   // passes share the latency
 
-  for (genvar l = 0; l < NumLayers; l++) begin : g_ramp
-    always_comb begin
-      if (tag_q[3].pass == PassEst2) begin
-        ramp[l] = {RampWidth'($signed(ramp_sin[l])), RampWidth'($signed(ramp_cos[l]))};
-      end else begin
-        ramp[l] = {RampWidth'(0), RampUnity};
-      end
-    end
-  end
-
-  // Two layers share one rotator per antenna. A type 1 layer has a pilot on every other
-  // RE and a type 2 layer on two of six, so the second layer's values wait 1 or 2 slots
-  // when both layers have the same pilot REs, and then use REs where the first has none.
-  // Every rotated value is then held to stage 7, the first layer's for 2 slots and the
-  // second's for 2 minus its wait.
+  // Two layers share one rotator per antenna and one sine table. A type 1 layer has a
+  // pilot on every other RE and a type 2 layer on two of six, so the second layer's
+  // values wait 1 or 2 slots when both layers have the same pilot REs, and then use REs
+  // where the first has none. The table is looked up three stages ahead for the layer
+  // that will take the rotator. Every rotated value is then held to stage 8, the first
+  // layer's for 2 slots and the second's for 2 minus its wait.
   typedef struct packed {
     logic present;
     logic [NumAntennas-1:0][2*LsWidth-1:0] ls;
-    ramp_cplx_t ramp;
   } rotate_in_t;
 
   for (genvar slot = 0; slot < RotateSlots; slot++) begin : g_slot
@@ -453,19 +426,92 @@ module ckd_ls
     logic [NumAntennas-1:0][2*LsWidth-1:0] hold1_q;
     logic [NumAntennas-1:0][2*LsWidth-1:0] hold2_q;
 
+    // layer choice at stage 0, three stages before the rotator
+    logic first_early;
+    logic second_early;
+    logic take_second_early;
+    logic second_unity;
+    logic [RotateWidth-1:0] second_phase;
+    logic [RotateWidth-1:0] rotate_phase_q;
+    logic [3:1] unity_q;
+    logic slot_en;
+
+    assign first_early = valid_q[0] && tag_q[0].present[First];
+    assign take_second_early = second_early && !first_early;
+    assign slot_en = layer_en_q[First] || (Paired && layer_en_q[Second%NumLayers]);
+
+    if (Paired) begin : g_second_phase
+      logic [2:1][RotateWidth-1:0] second_phase_q;
+
+      always_ff @(posedge clk_i) begin
+        if (advance && delay_q[slot] != '0) begin
+          second_phase_q[1] <= phase_neg[Second];
+        end
+        if (advance && delay_q[slot] == 2'd2) begin
+          second_phase_q[2] <= second_phase_q[1];
+        end
+      end
+
+      always_comb begin
+        case (delay_q[slot])
+          2'd1: begin
+            second_early = valid_q[1] && tag_q[1].present[Second];
+            second_unity = tag_q[1].pass != PassEst2;
+            second_phase = second_phase_q[1];
+          end
+          2'd2: begin
+            second_early = valid_q[2] && tag_q[2].present[Second];
+            second_unity = tag_q[2].pass != PassEst2;
+            second_phase = second_phase_q[2];
+          end
+          default: begin
+            second_early = valid_q[0] && tag_q[0].present[Second];
+            second_unity = tag_q[0].pass != PassEst2;
+            second_phase = phase_neg[Second];
+          end
+        endcase
+      end
+    end else begin : g_first_phase
+      assign second_early = 1'b0;
+      assign second_unity = 1'b0;
+      assign second_phase = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (advance && slot_en) begin
+        unity_q <= {unity_q[2:1], take_second_early ? second_unity : (tag_q[0].pass != PassEst2)};
+      end
+      if (advance && slot_en && (first_early || second_early)) begin
+        rotate_phase_q <= take_second_early ? second_phase : phase_neg[First];
+      end
+    end
+
+    ckd_sincos u_sincos (
+        .clk_i  (clk_i),
+        .en_i   (advance && slot_en),
+        .phase_i(rotate_phase_q),
+        .cos_o  (ramp_cos[slot]),
+        .sin_o  (ramp_sin[slot])
+    );
+
+    always_comb begin
+      if (unity_q[3]) begin
+        ramp[slot] = {RampWidth'(0), RampUnity};
+      end else begin
+        ramp[slot] = {RampWidth'($signed(ramp_sin[slot])), RampWidth'($signed(ramp_cos[slot]))};
+      end
+    end
+
     assign first_in.present = valid_q[3] && tag_q[3].present[First];
     assign first_in.ls = ls3_q[First];
-    assign first_in.ramp = ramp[First];
 
     if (Paired) begin : g_second
       rotate_in_t second_now;
       logic [2:1] wait_present_q;
       logic [2:1][NumAntennas-1:0][2*LsWidth-1:0] wait_ls_q;
-      ramp_cplx_t [2:1] wait_ramp_q;
 
       assign second_now.present = valid_q[3] && tag_q[3].present[Second];
       assign second_now.ls = ls3_q[Second];
-      assign second_now.ramp = ramp[Second];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -479,21 +525,17 @@ module ckd_ls
 
       always_ff @(posedge clk_i) begin
         if (advance && delay_q[slot] != '0) begin
-          wait_ls_q[1]   <= second_now.ls;
-          wait_ramp_q[1] <= second_now.ramp;
+          wait_ls_q[1] <= second_now.ls;
         end
         if (advance && delay_q[slot] == 2'd2) begin
-          wait_ls_q[2]   <= wait_ls_q[1];
-          wait_ramp_q[2] <= wait_ramp_q[1];
+          wait_ls_q[2] <= wait_ls_q[1];
         end
       end
 
       always_comb begin
         case (delay_q[slot])
-          2'd1:
-          second_in = '{present: wait_present_q[1], ls: wait_ls_q[1], ramp: wait_ramp_q[1]};
-          2'd2:
-          second_in = '{present: wait_present_q[2], ls: wait_ls_q[2], ramp: wait_ramp_q[2]};
+          2'd1: second_in = '{present: wait_present_q[1], ls: wait_ls_q[1]};
+          2'd2: second_in = '{present: wait_present_q[2], ls: wait_ls_q[2]};
           default: second_in = second_now;
         endcase
       end
@@ -506,27 +548,27 @@ module ckd_ls
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       logic seq_lane;
       logic lane_on;
+      logic [2*LsWidth-1:0] ls_in;
       logic [2*LsWidth-1:0] operand_a;
       ramp_cplx_t operand_b;
 
       assign seq_lane = SeqSlot && dfts_q;
       assign lane_on = seq_lane ? lane_en_q[0][a] :
           (lane_en_q[First][a] || (Paired && lane_en_q[Second%NumLayers][a]));
+      assign ls_in = take_second ? second_in.ls[a] : first_in.ls[a];
 
+      // sequence pilots enter at the input, two stages ahead of the LS stage
       always_comb begin
         if (seq_lane) begin
-          operand_a = {LsWidth'(raw_q[0].y[a].q) << 1, LsWidth'(raw_q[0].y[a].i) << 1};
-          operand_b = {RampWidth'(raw_q[0].seq_value.q), RampWidth'(raw_q[0].seq_value.i)};
-        end else if (take_second) begin
-          operand_a = second_in.ls[a];
-          operand_b = second_in.ramp;
+          operand_a = {LsWidth'(grid_i.re[a].q) << 1, LsWidth'(grid_i.re[a].i) << 1};
+          operand_b = {RampWidth'(pilot_i.seq_value.q), RampWidth'(pilot_i.seq_value.i)};
         end else begin
-          operand_a = first_in.ls[a];
-          operand_b = first_in.ramp;
+          operand_a = ls_in;
+          operand_b = ramp[slot];
         end
       end
 
-      ckd_cmul #(
+      ckd_ls_rotate #(
           .AWidth  (LsWidth),
           .BWidth  (RampWidth),
           .OutWidth(LsWidth),
@@ -548,7 +590,7 @@ module ckd_ls
       end
     end
 
-    // values at stage 7
+    // values at stage 8
     assign rotated[First] = hold2_q;
     if (Paired) begin : g_second_out
       always_comb begin
@@ -561,10 +603,24 @@ module ckd_ls
     end
 
 `ifndef SYNTHESIS
+    logic [3:1] take_second_early_q;
+
+    always_ff @(posedge clk_i) begin
+      if (advance) begin
+        take_second_early_q <= {take_second_early_q[2:1], take_second_early};
+      end
+    end
+
     rotator_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance |-> !(first_in.present && second_in.present && !(SeqSlot && dfts_q)))
     else $error("ckd_ls: rotator slot %0d asked for two layers at once", slot);
+
+    ramp_for_layer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      advance && !(SeqSlot && dfts_q) && (first_in.present || second_in.present)
+        |-> take_second == take_second_early_q[3])
+    else $error("ckd_ls: rotator slot %0d looked up the other layer's ramp", slot);
 `endif
   end
 
