@@ -39,6 +39,10 @@ module ckd_cov
   localparam int unsigned SquareWidth = 31;
   localparam int unsigned PowerWidth = 32;
   localparam int unsigned ProductShift = 6;
+  localparam int unsigned PartWidth = 17;
+  localparam int unsigned PairProductWidth = 33;
+  localparam int unsigned PairSumWidth = 34;
+  localparam logic signed [PairSumWidth-1:0] PairHalf = PairSumWidth'(1 << (ProductShift - 1));
   localparam logic [PowerWidth-1:0] PowerHalf = PowerWidth'(1 << (ProductShift - 1));
   localparam int unsigned Stages = 7;
   // k * 2731 >> 15 equals k / 12 for every 12-bit k
@@ -186,6 +190,8 @@ module ckd_cov
 
   // residual e = y - sum of the layers' received pilots
   cplx16_t [MaxAntennas-1:0] residual;
+  logic [MaxAntennas-1:0][PartWidth-1:0] residual_sum;
+  logic [MaxAntennas-1:0][PartWidth-1:0] residual_diff;
 
   ckd_cov_resid #(
       .NumLayers  (NumLayers),
@@ -199,7 +205,9 @@ module ckd_cov
       .lane_en_i   (lane_en_q),
       .antenna_en_i(antenna_en_q),
       .entry_i     (resid_est_i),
-      .residual_o  (residual)
+      .residual_o  (residual),
+      .sum_o       (residual_sum),
+      .diff_o      (residual_diff)
   );
 
   // stages 5 and 6: products e_a conj(e_b)
@@ -236,25 +244,57 @@ module ckd_cov
     assign product6[a] = diagonal6_q[a];
   end
 
+  // e_a conj(e_b) from three products: with s = re + im and d = re - im of each residual,
+  // re = b_re s_a - a_im d_b and im = b_re s_a - a_re s_b
   for (genvar i = 0; i < Pairs; i++) begin : g_pair
-    logic [2*ProductWidth-1:0] product;
+    logic pair_en;
+    logic signed [15:0] a_re;
+    logic signed [15:0] a_im;
+    logic signed [15:0] b_re;
+    logic signed [PartWidth-1:0] a_sum;
+    logic signed [PartWidth-1:0] b_sum;
+    logic signed [PartWidth-1:0] b_diff;
+    logic signed [PairProductWidth-1:0] common_q;
+    logic signed [PairProductWidth-1:0] re_part_q;
+    logic signed [PairProductWidth-1:0] im_part_q;
+    logic signed [PairSumWidth-1:0] sum_re;
+    logic signed [PairSumWidth-1:0] sum_im;
+    logic signed [PairSumWidth-1:0] scaled_re;
+    logic signed [PairSumWidth-1:0] scaled_im;
+    logic [ProductWidth-1:0] out_re_q;
+    logic [ProductWidth-1:0] out_im_q;
 
-    ckd_cmul #(
-        .AWidth  (16),
-        .BWidth  (16),
-        .OutWidth(ProductWidth),
-        .Shift   (ProductShift)
-    ) u_pair_cmul (
-        .clk_i (clk_i),
-        .en_i  (pair_en_q[i] && (tag_q[4].valid || tag_q[5].valid)),
-        .conj_i(1'b1),
-        .a_i   (residual[PairFirst[i]]),
-        .b_i   (residual[PairSecond[i]]),
-        .p_o   (product)
-    );
+    assign pair_en = pair_en_q[i] && (tag_q[4].valid || tag_q[5].valid);
+    assign a_re = residual[PairFirst[i]].i;
+    assign a_im = residual[PairFirst[i]].q;
+    assign b_re = residual[PairSecond[i]].i;
+    assign a_sum = $signed(residual_sum[PairFirst[i]]);
+    assign b_sum = $signed(residual_sum[PairSecond[i]]);
+    assign b_diff = $signed(residual_diff[PairSecond[i]]);
 
-    assign product6[MaxAntennas+2*i]   = product[ProductWidth-1:0];
-    assign product6[MaxAntennas+2*i+1] = product[2*ProductWidth-1:ProductWidth];
+    always_ff @(posedge clk_i) begin
+      if (pair_en) begin
+        common_q  <= PairProductWidth'(b_re) * PairProductWidth'(a_sum);
+        re_part_q <= PairProductWidth'(a_im) * PairProductWidth'(b_diff);
+        im_part_q <= PairProductWidth'(a_re) * PairProductWidth'(b_sum);
+      end
+    end
+
+    // the 34-bit sums fit the 27-bit output after the shift, so no saturation acts
+    assign sum_re = PairSumWidth'(common_q) - PairSumWidth'(re_part_q);
+    assign sum_im = PairSumWidth'(common_q) - PairSumWidth'(im_part_q);
+    assign scaled_re = (sum_re + PairHalf) >>> ProductShift;
+    assign scaled_im = (sum_im + PairHalf) >>> ProductShift;
+
+    always_ff @(posedge clk_i) begin
+      if (pair_en) begin
+        out_re_q <= scaled_re[ProductWidth-1:0];
+        out_im_q <= scaled_im[ProductWidth-1:0];
+      end
+    end
+
+    assign product6[MaxAntennas+2*i]   = out_re_q;
+    assign product6[MaxAntennas+2*i+1] = out_im_q;
   end
 
   // group runs
@@ -315,22 +355,24 @@ module ckd_cov
   sum_word_t ram_rdata;
   logic run_read;
   logic write_fire;
+  sum_word_t write_data;
+  logic close_run;
+  logic [GroupWidth-1:0] run_group_q;
   logic serve_request;
   logic serve_read;
   logic [Groups-1:0] visited_q;
-  logic write_pending_q;
-  logic [GroupWidth-1:0] write_group_q;
-  sum_word_t write_data_q;
 
   // a run reads its group only if an earlier run of this job wrote it
   assign run_read   = tag_q[5].valid && tag_q[5].new_run && visited_q[tag_q[5].group];
-  assign write_fire = write_pending_q && !run_read;
+  // the sum of a closed run joins its earlier sum in the cycle the run closes, because
+  // runs of at least two REs keep run reads away from that cycle
+  assign write_fire = close_run;
 
   always_comb begin
     ram_req   = run_read || write_fire || serve_read;
     ram_we    = write_fire;
-    ram_addr  = write_group_q;
-    ram_wdata = write_data_q;
+    ram_addr  = run_group_q;
+    ram_wdata = write_data;
     if (run_read) begin
       ram_addr = tag_q[5].group;
     end else if (serve_read) begin
@@ -393,9 +435,7 @@ module ckd_cov
   // running sum of the current group
   logic have_run_q;
   logic final_q;
-  logic [GroupWidth-1:0] run_group_q;
   sum_word_t run_q;
-  logic close_run;
 
   assign close_run = (tag_q[6].valid && tag_q[6].new_run && have_run_q) || final_q;
 
@@ -431,20 +471,13 @@ module ckd_cov
     end
   end
 
-  // write back, the sum of a closed run joins its earlier sum
+  // groups written in this job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_pending_q <= 1'b0;
-      visited_q       <= '0;
+      visited_q <= '0;
     end else if (flush_i) begin
-      write_pending_q <= 1'b0;
-      visited_q       <= '0;
+      visited_q <= '0;
     end else begin
-      if (close_run) begin
-        write_pending_q <= 1'b1;
-      end else if (write_fire) begin
-        write_pending_q <= 1'b0;
-      end
       if (enter_serve) begin
         visited_q <= '0;
       end else if (tag_q[5].valid && tag_q[5].new_run) begin
@@ -453,12 +486,9 @@ module ckd_cov
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (close_run) begin
-      write_group_q <= run_group_q;
-      for (int unsigned v = 0; v < Values; v++) begin
-        write_data_q[v] <= run_q[v] + old_q[v];
-      end
+  always_comb begin
+    for (int unsigned v = 0; v < Values; v++) begin
+      write_data[v] = run_q[v] + old_q[v];
     end
   end
 
@@ -561,7 +591,7 @@ module ckd_cov
   end
 
   assign enter_serve = (state_q == CovFinish) && recip_done_q && !(|setup_q) && !recip_valid
-      && !pipeline_valid && !final_q && !write_pending_q;
+      && !pipeline_valid && !final_q;
 
   // covariance service
   logic serve_ready;
@@ -606,17 +636,9 @@ module ckd_cov
   assign idle_o = (state_q != CovFinish) && !pipeline_valid && serve_idle;
 
 `ifndef SYNTHESIS
-  // a run of at least three REs between two runs of one group leaves time for the write
-  run_read_after_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run_read |-> !(close_run && run_group_q == tag_q[5].group)
-      && !(write_pending_q && write_group_q == tag_q[5].group))
-  else $error("ckd_cov: group read before its earlier run was written");
-
-  one_write_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    close_run |-> !write_pending_q || write_fire)
-  else $error("ckd_cov: a run closed before the previous one was written");
+  write_without_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_run |-> !run_read)
+  else $error("ckd_cov: a run of one RE met the write of the run before it");
 
   serve_without_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) serve_read |-> !run_read && !write_fire)
@@ -627,6 +649,18 @@ module ckd_cov
     accept |-> (resid_est_i.re.sc - first_sc_q)
       < ((sc_t'(job_i.prb_count) << 3) + (sc_t'(job_i.prb_count) << 2)))
   else $error("ckd_cov: residual outside the allocation");
+
+  for (genvar i = 0; i < Pairs; i++) begin : g_pair_check
+    pair_fits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_q[5].valid && pair_en_q[i] |->
+        g_pair[i].scaled_re == PairSumWidth'($signed(
+        g_pair[i].scaled_re[ProductWidth-1:0]
+    )) && g_pair[i].scaled_im == PairSumWidth'($signed(
+        g_pair[i].scaled_im[ProductWidth-1:0]
+    )))
+    else $error("ckd_cov: pair product %0d wider than its sum lane", i);
+  end
 
   for (genvar v = 0; v < Values; v++) begin : g_lane_check
     disabled_lane_zero :
