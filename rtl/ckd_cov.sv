@@ -45,6 +45,8 @@ module ckd_cov
   localparam logic signed [PairSumWidth-1:0] PairHalf = PairSumWidth'(1 << (ProductShift - 1));
   localparam logic [PowerWidth-1:0] PowerHalf = PowerWidth'(1 << (ProductShift - 1));
   localparam int unsigned Stages = 7;
+  // a solve takes a response every 25 to 32 cycles, which leaves time for 8 beats of 2 values
+  localparam int unsigned NormLanes = 2;
   // k * 2731 >> 15 equals k / 12 for every 12-bit k
   localparam int unsigned PrbReciprocal = 2731;
   localparam int unsigned PrbShift = 15;
@@ -607,6 +609,7 @@ module ckd_cov
       .SumWidth  (SumWidth),
       .Antennas  (MaxAntennas),
       .Pairs     (Pairs),
+      .Lanes     (NormLanes),
       .GroupWidth(GroupWidth),
       .cov_rsp_t (cov_rsp_t)
   ) u_norm (

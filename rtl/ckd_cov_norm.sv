@@ -3,6 +3,7 @@ module ckd_cov_norm #(
     parameter int unsigned SumWidth = 36,
     parameter int unsigned Antennas = 4,
     parameter int unsigned Pairs = 6,
+    parameter int unsigned Lanes = 2,
     parameter int unsigned GroupWidth = 9,
     parameter type cov_rsp_t = ckd_pkg::cov_rsp_t
 ) (
@@ -29,7 +30,6 @@ module ckd_cov_norm #(
     output logic                                    idle_o
 );
 
-  localparam int unsigned Lanes = Antennas;
   localparam int unsigned Beats = Values / Lanes;
   localparam int unsigned BeatWidth = $clog2(Beats);
   localparam int unsigned LowWidth = SumWidth / 2;
@@ -150,8 +150,10 @@ module ckd_cov_norm #(
     logic signed [31:0] saturated_q;
     logic [32:0] loaded;
     logic [31:0] value_q;
+    logic diagonal;
 
-    assign operand = word_q[beat_q*Lanes+j];
+    assign operand  = word_q[beat_q*Lanes+j];
+    assign diagonal = (32'(tag_q[3].beat) * Lanes + j) < Antennas;
 
     always_ff @(posedge clk_i) begin
       if (beat_active_q) begin
@@ -178,7 +180,7 @@ module ckd_cov_norm #(
         end
       end
       if (tag_q[3].valid) begin
-        if (tag_q[3].beat == '0) begin
+        if (diagonal) begin
           value_q <= (loaded > LoadedMax) ? LoadedMax[31:0] : loaded[31:0];
         end else begin
           value_q <= saturated_q;
@@ -193,7 +195,7 @@ module ckd_cov_norm #(
 `ifndef SYNTHESIS
     diagonal_positive :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tag_q[3].valid && tag_q[3].beat == '0 |-> !saturated_q[31])
+      tag_q[3].valid && diagonal |-> !saturated_q[31])
     else $error("ckd_cov_norm: negative diagonal sum");
 `endif
   end

@@ -53,7 +53,10 @@ module ckd_cov_resid
   logic [NumLayers-1:0] present0_q;
   cplx16_t [NumAntennas-1:0] y0_q;
   cplx16_t [NumAntennas-1:0] estimate0_q;
-  cplx16_t seq_q;
+  logic [NumAntennas-1:0][SumWidth-1:0] estimate_sum0_q;
+  logic signed [15:0] seq_re_q;
+  logic [SumWidth-1:0] seq_sum_q;
+  logic [SumWidth-1:0] seq_diff_q;
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_term
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
@@ -84,38 +87,74 @@ module ckd_cov_resid
         end
         if (dfts_i && lane_en_i[0][a]) begin
           estimate0_q[a] <= entry_i.h[0][a];
+          estimate_sum0_q[a] <= SumWidth'(entry_i.h[0][a].i) + SumWidth'(entry_i.h[0][a].q);
         end
       end
       for (int unsigned l = 0; l < NumLayers; l++) begin
         present0_q[l] <= entry_i.re.pilot[l].present;
       end
       if (dfts_i) begin
-        seq_q <= entry_i.re.seq_value;
+        seq_re_q   <= entry_i.re.seq_value.i;
+        seq_sum_q  <= SumWidth'(entry_i.re.seq_value.i) + SumWidth'(entry_i.re.seq_value.q);
+        seq_diff_q <= SumWidth'(entry_i.re.seq_value.q) - SumWidth'(entry_i.re.seq_value.i);
       end
     end
   end
 
-  // sequence pilot of a transform-precoded job, layer 0 only
+  // sequence pilot of a transform-precoded job, layer 0 only, h s from three products:
+  // re = s_re (h_re + h_im) - h_im (s_re + s_im), im = s_re (h_re + h_im) + h_re (s_im - s_re)
+  localparam int unsigned SeqProductWidth = 33;
+  localparam int unsigned SeqSumWidth = 34;
+  localparam logic signed [SeqSumWidth-1:0] SeqHalf = SeqSumWidth'(1 << (PilotShift - 1));
+  localparam logic signed [SeqSumWidth-1:0] TermMax = SeqSumWidth'((1 << (TermWidth - 1)) - 1);
+  localparam logic signed [SeqSumWidth-1:0] TermMin = -SeqSumWidth'(1 << (TermWidth - 1));
+
+  function automatic logic [TermWidth-1:0] saturate_term(logic signed [SeqSumWidth-1:0] value);
+    if (value > TermMax) begin
+      return TermMax[TermWidth-1:0];
+    end else if (value < TermMin) begin
+      return TermMin[TermWidth-1:0];
+    end
+    return value[TermWidth-1:0];
+  endfunction
+
   logic [NumAntennas-1:0][2*TermWidth-1:0] seq_term;
 
   for (genvar a = 0; a < NumAntennas; a++) begin : g_seq
     logic seq_en;
+    logic signed [SeqProductWidth-1:0] common_q;
+    logic signed [SeqProductWidth-1:0] re_part_q;
+    logic signed [SeqProductWidth-1:0] im_part_q;
+    logic signed [SeqSumWidth-1:0] sum_re;
+    logic signed [SeqSumWidth-1:0] sum_im;
+    logic signed [SeqSumWidth-1:0] scaled_re;
+    logic signed [SeqSumWidth-1:0] scaled_im;
+    logic [TermWidth-1:0] out_re_q;
+    logic [TermWidth-1:0] out_im_q;
 
     assign seq_en = dfts_i && lane_en_i[0][a] && (valid_i[1] || valid_i[2]);
 
-    ckd_cmul #(
-        .AWidth  (16),
-        .BWidth  (16),
-        .OutWidth(TermWidth),
-        .Shift   (PilotShift)
-    ) u_seq_cmul (
-        .clk_i (clk_i),
-        .en_i  (seq_en),
-        .conj_i(1'b0),
-        .a_i   (estimate0_q[a]),
-        .b_i   (seq_q),
-        .p_o   (seq_term[a])
-    );
+    always_ff @(posedge clk_i) begin
+      if (seq_en) begin
+        common_q  <= SeqProductWidth'(seq_re_q) * SeqProductWidth'($signed(estimate_sum0_q[a]));
+        re_part_q <= SeqProductWidth'(estimate0_q[a].q) * SeqProductWidth'($signed(seq_sum_q));
+        im_part_q <= SeqProductWidth'(estimate0_q[a].i) * SeqProductWidth'($signed(seq_diff_q));
+      end
+    end
+
+    assign sum_re = SeqSumWidth'(common_q) - SeqSumWidth'(re_part_q);
+    assign sum_im = SeqSumWidth'(common_q) + SeqSumWidth'(im_part_q);
+    assign scaled_re = (sum_re + SeqHalf) >>> PilotShift;
+    assign scaled_im = (sum_im + SeqHalf) >>> PilotShift;
+
+    always_ff @(posedge clk_i) begin
+      if (seq_en) begin
+        out_re_q <= saturate_term(scaled_re);
+        out_im_q <= saturate_term(scaled_im);
+      end
+    end
+
+    assign seq_term[a] = {out_im_q, out_re_q};
   end
 
   // stage 1: sum over layers, disabled lanes forced to zero

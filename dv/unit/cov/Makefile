@@ -6,7 +6,7 @@ SEEDS   ?= 1 2 3 4
 JOBS    ?= 24
 
 MACROS  := $(addprefix $(ROOT)/dv/macros/,$(filter %.v,$(shell cat $(ROOT)/dv/macros/macros.f)))
-SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_lzc.sv $(RTL)/ckd_ram_sp.sv $(RTL)/ckd_cmul.sv \
+SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_lzc.sv $(RTL)/ckd_ram_sp.sv \
            $(RTL)/ckd_recip.sv $(RTL)/ckd_cov_resid.sv $(RTL)/ckd_cov_norm.sv $(RTL)/ckd_cov.sv
 BENCH   := tb_ckd_cov.sv
 BINARY  := $(BUILD)/obj_dir/Vtb_ckd_cov
