@@ -92,9 +92,6 @@ module ckd_ls
   tag_t [Stages-1:0] tag_q;
   raw_t [2:0] raw_q;
   sc_t k_in;
-  logic [NumLayers-1:0][PhaseWidth-1:0] phase_low_q;
-  logic [NumLayers-1:0][HalfPhase-1:0] phase_high_q;
-  logic [NumLayers-1:0][RotateWidth-1:0] phase_neg;
   prb_t prb1_q;
   logic [PrbDivWidth-1:0] prb_product;
   prb_t prb2_q;
@@ -276,31 +273,9 @@ module ckd_ls
     end
   end
 
-  // only the low 24 bits of slope * k matter, so the slope is split in halves
-  for (genvar l = 0; l < NumLayers; l++) begin : g_phase_product
-    logic [HalfPhase-1:0] high_product;
-    assign high_product = HalfPhase'(slope_q[l][PhaseWidth-1-:HalfPhase] * k_in);
-
-    always_ff @(posedge clk_i) begin
-      if (accept && grid_i.pass == PassEst2 && layer_en_q[l]) begin
-        phase_low_q[l]  <= slope_q[l][HalfPhase-1:0] * k_in;
-        phase_high_q[l] <= high_product;
-      end
-    end
-  end
-
-  // stage 1: ramp phase, PRB index
+  // stage 1: PRB index
 
   assign prb_product = PrbDivWidth'(tag_q[0].k) * PrbDivWidth'(PrbDivFactor);
-
-  for (genvar l = 0; l < NumLayers; l++) begin : g_rotate_phase
-    // the low bits only feed the rounding carry
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PhaseWidth-1:0] phase_full;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign phase_full   = PhaseRound - phase_low_q[l] - {phase_high_q[l], HalfPhase'(0)};
-    assign phase_neg[l] = phase_full[PhaseWidth-1-:RotateWidth];
-  end
 
   always_ff @(posedge clk_i) begin
     if (advance && valid_q[0]) begin
@@ -426,63 +401,71 @@ module ckd_ls
     logic [NumAntennas-1:0][2*LsWidth-1:0] hold1_q;
     logic [NumAntennas-1:0][2*LsWidth-1:0] hold2_q;
 
-    // layer choice at stage 0, three stages before the rotator
-    logic first_early;
-    logic second_early;
-    logic take_second_early;
-    logic second_unity;
-    logic [RotateWidth-1:0] second_phase;
-    logic [RotateWidth-1:0] rotate_phase_q;
-    logic [3:1] unity_q;
+    // Layer choice at the input, four stages before the rotator. A waiting second-layer
+    // value never meets a first-layer pilot, because such an RE is held back, and layers
+    // with no wait have different pilot REs, so the second layer is chosen whenever its
+    // value will be at the rotator.
     logic slot_en;
+    logic take_second_in;
+    sc_t second_k;
+    pass_e second_pass;
+    sc_t phase_k;
+    logic [PhaseWidth-1:0] phase_slope;
+    logic phase_unity;
+    logic [HalfPhase-1:0] high_product;
+    logic [PhaseWidth-1:0] phase_low_q;
+    logic [HalfPhase-1:0] phase_high_q;
+    // the low bits only feed the rounding carry
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PhaseWidth-1:0] phase_full;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [RotateWidth-1:0] rotate_phase_q;
+    logic [3:0] unity_q;
 
-    assign first_early = valid_q[0] && tag_q[0].present[First];
-    assign take_second_early = second_early && !first_early;
     assign slot_en = layer_en_q[First] || (Paired && layer_en_q[Second%NumLayers]);
 
-    if (Paired) begin : g_second_phase
-      logic [2:1][RotateWidth-1:0] second_phase_q;
-
-      always_ff @(posedge clk_i) begin
-        if (advance && delay_q[slot] != '0) begin
-          second_phase_q[1] <= phase_neg[Second];
-        end
-        if (advance && delay_q[slot] == 2'd2) begin
-          second_phase_q[2] <= second_phase_q[1];
-        end
-      end
-
+    if (Paired) begin : g_second_choice
       always_comb begin
         case (delay_q[slot])
           2'd1: begin
-            second_early = valid_q[1] && tag_q[1].present[Second];
-            second_unity = tag_q[1].pass != PassEst2;
-            second_phase = second_phase_q[1];
+            take_second_in = valid_q[0] && tag_q[0].present[Second];
+            second_k = tag_q[0].k;
+            second_pass = tag_q[0].pass;
           end
           2'd2: begin
-            second_early = valid_q[2] && tag_q[2].present[Second];
-            second_unity = tag_q[2].pass != PassEst2;
-            second_phase = second_phase_q[2];
+            take_second_in = valid_q[1] && tag_q[1].present[Second];
+            second_k = tag_q[1].k;
+            second_pass = tag_q[1].pass;
           end
           default: begin
-            second_early = valid_q[0] && tag_q[0].present[Second];
-            second_unity = tag_q[0].pass != PassEst2;
-            second_phase = phase_neg[Second];
+            take_second_in = accept && pilot_i.layer[Second].present && layer_en_q[Second];
+            second_k = k_in;
+            second_pass = grid_i.pass;
           end
         endcase
       end
-    end else begin : g_first_phase
-      assign second_early = 1'b0;
-      assign second_unity = 1'b0;
-      assign second_phase = '0;
+    end else begin : g_first_choice
+      assign take_second_in = 1'b0;
+      assign second_k = '0;
+      assign second_pass = PassEst1;
     end
+
+    assign phase_k = take_second_in ? second_k : k_in;
+    assign phase_slope = take_second_in ? slope_q[Second%NumLayers] : slope_q[First];
+    assign phase_unity = take_second_in ? (second_pass != PassEst2) : (grid_i.pass != PassEst2);
+
+    // only the low 24 bits of slope * k matter, so the slope is split in halves
+    assign high_product = HalfPhase'(phase_slope[PhaseWidth-1-:HalfPhase] * phase_k);
+    assign phase_full = PhaseRound - phase_low_q - {phase_high_q, HalfPhase'(0)};
 
     always_ff @(posedge clk_i) begin
       if (advance && slot_en) begin
-        unity_q <= {unity_q[2:1], take_second_early ? second_unity : (tag_q[0].pass != PassEst2)};
+        unity_q <= {unity_q[2:0], phase_unity};
+        rotate_phase_q <= phase_full[PhaseWidth-1-:RotateWidth];
       end
-      if (advance && slot_en && (first_early || second_early)) begin
-        rotate_phase_q <= take_second_early ? second_phase : phase_neg[First];
+      if (advance && slot_en && !phase_unity) begin
+        phase_low_q  <= phase_slope[HalfPhase-1:0] * phase_k;
+        phase_high_q <= high_product;
       end
     end
 
@@ -603,11 +586,11 @@ module ckd_ls
     end
 
 `ifndef SYNTHESIS
-    logic [3:1] take_second_early_q;
+    logic [3:0] take_second_in_q;
 
     always_ff @(posedge clk_i) begin
       if (advance) begin
-        take_second_early_q <= {take_second_early_q[2:1], take_second_early};
+        take_second_in_q <= {take_second_in_q[2:0], take_second_in};
       end
     end
 
@@ -619,7 +602,7 @@ module ckd_ls
     ramp_for_layer :
     assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       advance && !(SeqSlot && dfts_q) && (first_in.present || second_in.present)
-        |-> take_second == take_second_early_q[3])
+        |-> take_second == take_second_in_q[3])
     else $error("ckd_ls: rotator slot %0d looked up the other layer's ramp", slot);
 `endif
   end
