@@ -81,6 +81,12 @@ module ckd_ls
     symbol_t symbol;
   } raw_t;
 
+  // grid values of the rotator stages, with two more for waiting second-layer values
+  typedef struct packed {
+    cplx16_t [MaxAntennas-1:0]   y;
+    pilot_qpsk_t [MaxLayers-1:0] pilot;
+  } late_t;
+
   typedef struct packed {
     logic kprime;
     logic [SlotWidth-1:0] slot;
@@ -102,7 +108,10 @@ module ckd_ls
   logic [NumAntennas-1:0][2*LsWidth-1:0] seq_ls;
   pilot_pos_t [Stages-1:3] pos_q;
   pilot_pos_t pos_next;
-  logic [NumLayers-1:0][NumAntennas-1:0][2*LsWidth-1:0] ls3_q;
+  late_t [5:3] late_q;
+  logic [NumAntennas-1:0][2*LsWidth-1:0] seq_ls3_q;
+  logic any_wait;
+  logic long_wait;
   logic upper_half;
   logic [NumLayers-1:0][NumAntennas-1:0][2*LsWidth-1:0] rotated;
   ramp_cplx_t [RotateSlots-1:0] ramp;
@@ -350,26 +359,33 @@ module ckd_ls
     end
   end
 
-  for (genvar l = 0; l < NumLayers; l++) begin : g_ls
-    for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
-      logic signed [LsWidth-1:0] yr;
-      logic signed [LsWidth-1:0] yi;
-      logic signed [LsWidth-1:0] qpsk_re;
-      logic signed [LsWidth-1:0] qpsk_im;
-      assign yr = LsWidth'(raw_q[2].y[a].i);
-      assign yi = LsWidth'(raw_q[2].y[a].q);
-      // y * conj(p) for p = +-1 +-j
-      assign qpsk_re = (raw_q[2].pilot[l].neg_i ? -yr : yr) + (raw_q[2].pilot[l].neg_q ? -yi : yi);
-      assign qpsk_im = (raw_q[2].pilot[l].neg_i ? -yi : yi) - (raw_q[2].pilot[l].neg_q ? -yr : yr);
+  always_comb begin
+    any_wait  = 1'b0;
+    long_wait = 1'b0;
+    for (int unsigned slot = 0; slot < RotateSlots; slot++) begin
+      any_wait  = any_wait || (delay_q[slot] != '0);
+      long_wait = long_wait || (delay_q[slot] == 2'd2);
+    end
+  end
 
-      always_ff @(posedge clk_i) begin
-        if (advance && valid_q[2] && tag_q[2].present[l] && lane_en_q[l][a]) begin
-          if (dfts_q && (l == 0)) begin
-            ls3_q[l][a] <= seq_ls[a];
-          end else begin
-            ls3_q[l][a] <= {qpsk_im, qpsk_re};
-          end
-        end
+  // the waiting stages shift on every advance, like the waiting values' present bits
+  always_ff @(posedge clk_i) begin
+    if (advance && valid_q[2]) begin
+      late_q[3].y     <= raw_q[2].y;
+      late_q[3].pilot <= raw_q[2].pilot;
+    end
+    if (advance && any_wait) begin
+      late_q[4] <= late_q[3];
+    end
+    if (advance && long_wait) begin
+      late_q[5] <= late_q[4];
+    end
+  end
+
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_seq_ls
+    always_ff @(posedge clk_i) begin
+      if (advance && valid_q[2] && dfts_q && tag_q[2].present[0] && lane_en_q[0][a]) begin
+        seq_ls3_q[a] <= seq_ls[a];
       end
     end
   end
@@ -385,8 +401,8 @@ module ckd_ls
   // that will take the rotator. Every rotated value is then held to stage 8, the first
   // layer's for 2 slots and the second's for 2 minus its wait.
   typedef struct packed {
-    logic present;
-    logic [NumAntennas-1:0][2*LsWidth-1:0] ls;
+    logic  present;
+    late_t grid;
   } rotate_in_t;
 
   for (genvar slot = 0; slot < RotateSlots; slot++) begin : g_slot
@@ -486,15 +502,14 @@ module ckd_ls
     end
 
     assign first_in.present = valid_q[3] && tag_q[3].present[First];
-    assign first_in.ls = ls3_q[First];
+    assign first_in.grid = late_q[3];
 
     if (Paired) begin : g_second
       rotate_in_t second_now;
       logic [2:1] wait_present_q;
-      logic [2:1][NumAntennas-1:0][2*LsWidth-1:0] wait_ls_q;
 
       assign second_now.present = valid_q[3] && tag_q[3].present[Second];
-      assign second_now.ls = ls3_q[Second];
+      assign second_now.grid = late_q[3];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -506,19 +521,10 @@ module ckd_ls
         end
       end
 
-      always_ff @(posedge clk_i) begin
-        if (advance && delay_q[slot] != '0) begin
-          wait_ls_q[1] <= second_now.ls;
-        end
-        if (advance && delay_q[slot] == 2'd2) begin
-          wait_ls_q[2] <= wait_ls_q[1];
-        end
-      end
-
       always_comb begin
         case (delay_q[slot])
-          2'd1: second_in = '{present: wait_present_q[1], ls: wait_ls_q[1]};
-          2'd2: second_in = '{present: wait_present_q[2], ls: wait_ls_q[2]};
+          2'd1: second_in = '{present: wait_present_q[1], grid: late_q[4]};
+          2'd2: second_in = '{present: wait_present_q[2], grid: late_q[5]};
           default: second_in = second_now;
         endcase
       end
@@ -532,13 +538,31 @@ module ckd_ls
       logic seq_lane;
       logic lane_on;
       logic [2*LsWidth-1:0] ls_in;
+      cplx16_t y;
+      logic neg_i;
+      logic neg_q;
+      logic signed [LsWidth-1:0] yr;
+      logic signed [LsWidth-1:0] yi;
+      logic signed [LsWidth-1:0] qpsk_re;
+      logic signed [LsWidth-1:0] qpsk_im;
       logic [2*LsWidth-1:0] operand_a;
       ramp_cplx_t operand_b;
 
       assign seq_lane = SeqSlot && dfts_q;
       assign lane_on = seq_lane ? lane_en_q[0][a] :
           (lane_en_q[First][a] || (Paired && lane_en_q[Second%NumLayers][a]));
-      assign ls_in = take_second ? second_in.ls[a] : first_in.ls[a];
+      assign y = take_second ? second_in.grid.y[a] : first_in.grid.y[a];
+      assign neg_i = take_second ? second_in.grid.pilot[Second%NumLayers].neg_i :
+          first_in.grid.pilot[First].neg_i;
+      assign neg_q = take_second ? second_in.grid.pilot[Second%NumLayers].neg_q :
+          first_in.grid.pilot[First].neg_q;
+      assign yr = LsWidth'(y.i);
+      assign yi = LsWidth'(y.q);
+
+      // y * conj(p) for p = +-1 +-j
+      assign qpsk_re = (neg_i ? -yr : yr) + (neg_q ? -yi : yi);
+      assign qpsk_im = (neg_i ? -yi : yi) - (neg_q ? -yr : yr);
+      assign ls_in = (slot == 0 && dfts_q) ? seq_ls3_q[a] : {qpsk_im, qpsk_re};
 
       // sequence pilots enter at the input, two stages ahead of the LS stage
       always_comb begin
