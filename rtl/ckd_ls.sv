@@ -534,6 +534,37 @@ module ckd_ls
 
     assign take_second = second_in.present && !first_in.present;
 
+    // ramp or sequence operand and its sums, shared by the slot's antennas
+    logic seq_slot;
+    logic slot_on;
+    logic signed [RampWidth-1:0] b_re;
+    logic signed [RampWidth:0] b_im;
+    logic signed [RampWidth-1:0] b_re_q;
+    logic signed [RampWidth:0] b_sum_q;
+    logic signed [RampWidth:0] b_diff_q;
+
+    assign seq_slot = SeqSlot && dfts_q;
+    assign slot_on  = seq_slot ? (|lane_en_q[0]) : slot_en;
+
+    // sequence pilots enter at the input, two stages ahead of the LS stage, and are conjugated
+    always_comb begin
+      if (seq_slot) begin
+        b_re = RampWidth'(pilot_i.seq_value.i);
+        b_im = -(RampWidth + 1)'(pilot_i.seq_value.q);
+      end else begin
+        b_re = $signed(ramp[slot][RampWidth-1:0]);
+        b_im = (RampWidth + 1)'($signed(ramp[slot][2*RampWidth-1:RampWidth]));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (advance && slot_on) begin
+        b_re_q   <= b_re;
+        b_sum_q  <= (RampWidth + 1)'(b_re) + b_im;
+        b_diff_q <= b_im - (RampWidth + 1)'(b_re);
+      end
+    end
+
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       logic seq_lane;
       logic lane_on;
@@ -546,9 +577,11 @@ module ckd_ls
       logic signed [LsWidth-1:0] qpsk_re;
       logic signed [LsWidth-1:0] qpsk_im;
       logic [2*LsWidth-1:0] operand_a;
-      ramp_cplx_t operand_b;
+      logic signed [LsWidth-1:0] a_re_q;
+      logic signed [LsWidth-1:0] a_im_q;
+      logic signed [LsWidth:0] a_sum_q;
 
-      assign seq_lane = SeqSlot && dfts_q;
+      assign seq_lane = seq_slot;
       assign lane_on = seq_lane ? lane_en_q[0][a] :
           (lane_en_q[First][a] || (Paired && lane_en_q[Second%NumLayers][a]));
       assign y = take_second ? second_in.grid.y[a] : first_in.grid.y[a];
@@ -564,14 +597,23 @@ module ckd_ls
       assign qpsk_im = (neg_i ? -yi : yi) - (neg_q ? -yr : yr);
       assign ls_in = (slot == 0 && dfts_q) ? seq_ls3_q[a] : {qpsk_im, qpsk_re};
 
-      // sequence pilots enter at the input, two stages ahead of the LS stage
       always_comb begin
         if (seq_lane) begin
           operand_a = {LsWidth'(grid_i.re[a].q) << 1, LsWidth'(grid_i.re[a].i) << 1};
-          operand_b = {RampWidth'(pilot_i.seq_value.q), RampWidth'(pilot_i.seq_value.i)};
         end else begin
           operand_a = ls_in;
-          operand_b = ramp[slot];
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (advance && lane_on) begin
+          a_re_q <= $signed(operand_a[LsWidth-1:0]);
+          a_im_q <= $signed(operand_a[2*LsWidth-1:LsWidth]);
+          a_sum_q <= (LsWidth + 1)'($signed(
+              operand_a[LsWidth-1:0]
+          )) + (LsWidth + 1)'($signed(
+              operand_a[2*LsWidth-1:LsWidth]
+          ));
         end
       end
 
@@ -581,12 +623,15 @@ module ckd_ls
           .OutWidth(LsWidth),
           .Shift   (RampShift)
       ) u_ramp (
-          .clk_i (clk_i),
-          .en_i  (advance && lane_on),
-          .conj_i(seq_lane),
-          .a_i   (operand_a),
-          .b_i   (operand_b),
-          .p_o   (slot_out[slot][a])
+          .clk_i   (clk_i),
+          .en_i    (advance && lane_on),
+          .a_re_i  (a_re_q),
+          .a_im_i  (a_im_q),
+          .a_sum_i (a_sum_q),
+          .b_re_i  (b_re_q),
+          .b_sum_i (b_sum_q),
+          .b_diff_i(b_diff_q),
+          .p_o     (slot_out[slot][a])
       );
 
       always_ff @(posedge clk_i) begin

@@ -4,16 +4,17 @@ module ckd_ls_rotate #(
     parameter int unsigned OutWidth = 18,
     parameter int unsigned Shift = 15
 ) (
-    input  logic                  clk_i,
-    input  logic                  en_i,
-    input  logic                  conj_i,
-    input  logic [  2*AWidth-1:0] a_i,
-    input  logic [  2*BWidth-1:0] b_i,
-    output logic [2*OutWidth-1:0] p_o
+    input  logic                         clk_i,
+    input  logic                         en_i,
+    input  logic signed [    AWidth-1:0] a_re_i,
+    input  logic signed [    AWidth-1:0] a_im_i,
+    input  logic signed [      AWidth:0] a_sum_i,
+    input  logic signed [    BWidth-1:0] b_re_i,
+    input  logic signed [      BWidth:0] b_sum_i,
+    input  logic signed [      BWidth:0] b_diff_i,
+    output logic        [2*OutWidth-1:0] p_o
 );
 
-  localparam int unsigned ASumWidth = AWidth + 1;
-  localparam int unsigned BSumWidth = BWidth + 1;
   localparam int unsigned ProductWidth = AWidth + BWidth + 1;
   localparam int unsigned SumWidth = ProductWidth + 1;
   localparam logic signed [SumWidth-1:0] OutMax = SumWidth'((64'sd1 <<< (OutWidth - 1)) - 1);
@@ -29,48 +30,17 @@ module ckd_ls_rotate #(
     return value[OutWidth-1:0];
   endfunction
 
-  logic signed [AWidth-1:0] a_re;
-  logic signed [AWidth-1:0] a_im;
-  logic signed [BWidth-1:0] b_re;
-  logic signed [BWidth-1:0] b_im;
-  logic signed [BSumWidth-1:0] b_im_signed;
-
-  assign a_re = $signed(a_i[AWidth-1:0]);
-  assign a_im = $signed(a_i[2*AWidth-1:AWidth]);
-  assign b_re = $signed(b_i[BWidth-1:0]);
-  assign b_im = $signed(b_i[2*BWidth-1:BWidth]);
-  assign b_im_signed = conj_i ? -BSumWidth'(b_im) : BSumWidth'(b_im);
-
-  // operands and their sums, three products instead of four:
+  // three products instead of four, from registered operands and sums:
   // re = b_re (a_re + a_im) - a_im (b_re + b_im), im = b_re (a_re + a_im) + a_re (b_im - b_re)
-  logic signed [AWidth-1:0] a_re_q;
-  logic signed [AWidth-1:0] a_im_q;
-  logic signed [ASumWidth-1:0] a_sum_q;
-  logic signed [BWidth-1:0] b_re_q;
-  logic signed [BSumWidth-1:0] b_sum_q;
-  logic signed [BSumWidth-1:0] b_diff_q;
-
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      a_re_q   <= a_re;
-      a_im_q   <= a_im;
-      a_sum_q  <= ASumWidth'(a_re) + ASumWidth'(a_im);
-      b_re_q   <= b_re;
-      b_sum_q  <= BSumWidth'(b_re) + b_im_signed;
-      b_diff_q <= b_im_signed - BSumWidth'(b_re);
-    end
-  end
-
-  // products
   logic signed [ProductWidth-1:0] common_q;
-  logic signed [ProductWidth-1:0] im_part_q;
   logic signed [ProductWidth-1:0] re_part_q;
+  logic signed [ProductWidth-1:0] im_part_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      common_q  <= ProductWidth'(b_re_q) * ProductWidth'(a_sum_q);
-      re_part_q <= ProductWidth'(a_im_q) * ProductWidth'(b_sum_q);
-      im_part_q <= ProductWidth'(a_re_q) * ProductWidth'(b_diff_q);
+      common_q  <= ProductWidth'(b_re_i) * ProductWidth'(a_sum_i);
+      re_part_q <= ProductWidth'(a_im_i) * ProductWidth'(b_sum_i);
+      im_part_q <= ProductWidth'(a_re_i) * ProductWidth'(b_diff_i);
     end
   end
 
@@ -101,10 +71,6 @@ module ckd_ls_rotate #(
   assert property (@(posedge clk_i) !$isunknown(en_i))
   else $error("ckd_ls_rotate: enable is unknown");
 
-  // b_im - b_re of a conjugated operand needs one bit more at the most negative b_im
-  conjugate_fits :
-  assert property (@(posedge clk_i) en_i && conj_i |-> b_im != -BWidth'(1 << (BWidth - 1)))
-  else $error("ckd_ls_rotate: conjugated operand out of range");
 `endif
 
 endmodule
