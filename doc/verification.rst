@@ -467,11 +467,13 @@ survivor without a waiver, any undecided run and any harness error.
 The first draw of 30 rows was run once on the design before its size work.
 That work removed the lines of three rows (m11 in ckd_ls, m27 and m28 in
 ckd_tdec_bfly), which left the table, and a second draw with the same seed
-appended three rows (m31 to m33, from the groups with the most candidates),
-so the table holds 30 rows, 16 of them control. In the last runs on the
-present design (the mutant rows of a clean-clone CI run, and m31 alone
-after its bench check was added) 29 rows were killed and m17 survives with
-its waiver.
+appended three rows (m31 to m33, from the groups with the most candidates).
+The size work on ckd_cov removed the line of m19, which left the table, and a
+third draw (``draw.py --per-unit 0 --extra 1``) appended m34 in ckd_dma, so the
+table holds 30 rows, 17 of them control. In the last runs on the present
+design (the mutant rows of a clean-clone CI run, m31 alone after its bench
+check was added, and m12, m18, m20 and m34 after the ckd_ls and ckd_cov size
+work) 29 rows were killed and m17 survives with its waiver.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -493,8 +495,8 @@ its waiver.
      - 0
      - ``dv/unit/decode``
    * - ckd_dma
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
      - ``dv/unit/dma``
    * - ckd_dmrs
@@ -518,8 +520,8 @@ its waiver.
      - 1 (m17, waived)
      - ``dv/unit/tint``
    * - ckd_cov
-     - 3
-     - 3
+     - 2
+     - 2
      - 0
      - ``dv/unit/cov``
    * - ckd_wgt
