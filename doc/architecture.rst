@@ -268,18 +268,55 @@ leaves free.
 Ramp rotation in ckd_ls
 -----------------------
 
-Layers 0 and 1 share one ramp rotator per antenna, and layers 2 and 3 another.
-A layer has a pilot on every other RE in type 1 and on two REs of six in
-type 2, and the grid stream keeps that pattern across chunks, symbols and
-positions. When the two layers of a rotator have different CDM groups their
-pilots never meet. When they share a group, the second layer's LS values wait
-one RE (type 1) or two (type 2) and are rotated on REs where the first layer
-has none. Every rotated value is then held until the RE reaches the despread
-stage, so the despreading sees the values of all layers of an RE together,
-two stages later than with a rotator per layer. A waiting value could meet
-the first layer's pilot only if the stream had a gap, so ckd_ls holds an RE
-back for one cycle when that would happen. At one RE per cycle the stream
-never waits.
+Layers 0 and 1 share one ramp rotator per antenna and one sine table, and
+layers 2 and 3 another. A layer has a pilot on every other RE in type 1 and
+on two REs of six in type 2, and the grid stream keeps that pattern across
+chunks, symbols and positions. When the two layers of a rotator have
+different CDM groups their pilots never meet. When they share a group, the
+second layer's values wait one RE (type 1) or two (type 2) and are rotated on
+REs where the first layer has none. A waiting value could meet the first
+layer's pilot only if the stream had a gap, so ckd_ls holds an RE back for
+one cycle when that would happen. At one RE per cycle the stream never
+waits.
+
+Because the schedule follows from the pilot pattern, the layer that will take
+a rotator is known when the RE enters the unit. The ramp phase of that layer
+alone is computed there, from the subcarrier of the entering RE or of the
+waiting one, and the shared table is looked up in the following stages. A
+waiting value keeps only its grid value and pilot signs. The LS value
+y·conj(p) is formed at the rotator from the chosen grid value, except for a
+DFT-s-OFDM job, whose LS values come from the sequence multiply.
+
+Each rotator forms the complex product from three real products,
+b_re·(a_re + a_im), a_im·(b_re + b_im) and a_re·(b_im − b_re), with the
+operand sums registered ahead of the multipliers. The ramp operand and its
+sums are registered once per slot for its four antennas. The sums are exact,
+so the result equals the four-product form bit for bit. Every rotated value is then
+held until the RE reaches the despread stage, so the despreading sees the
+values of all layers of an RE together, three stages later than with a
+rotator per layer.
+
+Covariance in ckd_cov
+---------------------
+
+ckd_cov takes one residual RE per cycle. The pilot terms h·conj(p) of every
+layer are formed in the first stage and summed over the layers in the second,
+and a DFT-s-OFDM term h·s meets that sum in the third, so the residual e is
+ready in the fourth stage together with e_re + e_im and e_re − e_im of each
+antenna. Each of the six antenna pairs then forms e_a·conj(e_b) from three
+real products, b_re·(a_re + a_im), a_im·(b_re − b_im) and a_re·(b_re + b_im),
+and each diagonal entry from two squares. The sequence term uses three
+products per antenna in the same way.
+
+A run of residuals of one PRB group is summed in registers and added to the
+group's earlier sum from the covariance RAM in the cycle in which the run
+closes. Every run holds at least four REs, so the read that opens the next
+run never falls in that cycle, and an assertion checks it. The covariance
+is served from the RAM word of the requested group by two normalization
+lanes over eight beats. A response takes about 16 cycles from the request, and
+a repeated group is answered at once, which keeps up with one solve every 27
+cycles. A build for a single PRB keeps a two-word covariance RAM, because the
+RAM wrappers need two words.
 
 Rates and cycle budget
 ----------------------
