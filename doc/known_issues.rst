@@ -41,11 +41,22 @@ Missed targets
 --------------
 
 * Size and leakage budget. The units synthesized alone (doc/synthesis.rst)
-  sum to about 2.42 million cells and 127,000 flip-flops, against the
+  sum to about 2.28 million cells and 124,000 flip-flops, against the
   architecture's budget of 1.2 million cells and macros and 80,000
   flip-flops for ``make synth`` of ``ckd_top``. The sum is not a top-level
   figure, because the top has not been synthesized to the end. The largest
-  units are ckd_wgt, ckd_fint, ckd_tdec, ckd_eq and ckd_ls.
+  units are ckd_wgt, ckd_fint, ckd_tdec, ckd_eq and ckd_cov.
+* ckd_ls (115,159 cells) and ckd_cov (162,057 cells) keep the multipliers
+  that one RE per cycle needs. In pass 2 of use case 1 every RE carries the
+  pilots of two layers on four antennas and every RE is a residual RE, so
+  ckd_ls rotates eight values per cycle on eight rotators of three products,
+  and ckd_cov forms four squares and six pair products of three multiplies
+  for every residual. Sharing them would halve the rate of pass 2, about
+  6,500 cycles in use case 1. The twelve sequence multiplies of ckd_cov serve
+  DFT-s-OFDM jobs only. The despread chunk buffers of ckd_ls (four of
+  912 bits) stay flops, because each layer writes its own buffer in the same
+  cycle as the others and a 6-word buffer would fill under a fifth of a
+  register-file macro.
 * ckd_wgt holds about a quarter of the cells. The LDL and substitution
   engines share their multipliers between solves, but the substitution
   engine keeps Z, X and the

@@ -127,8 +127,8 @@ It is not reported here because it did not finish.
 The figures below come from ``make synth SYNTH_TOPS=<unit>``, each unit
 synthesized alone with the settings and constraints above, on the unit's
 final RTL. They are not from one run, and three things differ between them.
-The runs of ckd_cmd, ckd_fint, ckd_tint and ckd_cov used ``-booth`` and the
-whole-macro RAM wrappers, and the others did not. ckd_dma, ckd_ls and
+The runs of ckd_cmd, ckd_ls, ckd_fint, ckd_tint and ckd_cov used ``-booth``
+and the whole-macro RAM wrappers, and the others did not. ckd_dma and
 ckd_dmrs were measured with the earlier RAM wrappers, which built rows past
 the last whole macro from flops. The ckd_wgt unit run was stopped by the
 kernel in abc at 9.3 GB, so its four stages were synthesized as tops of their
@@ -160,10 +160,10 @@ included. Registers count edge-triggered flops.
      - 2
      - 1,363
    * - ckd_ls
-     - 219,398
-     - 11,529
+     - 115,159
+     - 10,897
      - 0
-     - 725
+     - 765
    * - ckd_fint
      - 376,457
      - 17,258
@@ -175,10 +175,10 @@ included. Registers count edge-triggered flops.
      - 13
      - 948
    * - ckd_cov
-     - 195,882
-     - 9,777
+     - 162,057
+     - 7,232
      - 13
-     - 995
+     - 1,025
    * - ckd_wgt (sum of ckd_wgt_build, _ldl, _subst, _out)
      - 643,852
      - 30,392
@@ -200,8 +200,8 @@ included. Registers count edge-triggered flops.
      - 0
      - 805
    * - sum
-     - 2,420,043
-     - 126,995
+     - 2,281,979
+     - 123,818
      - 188
      -
    * - budget for ``ckd_top``
@@ -210,7 +210,7 @@ included. Registers count edge-triggered flops.
      -
      - 0
 
-The sum of the units is about twice the cell budget and 1.6 times the
+The sum of the units is about 1.9 times the cell budget and 1.5 times the
 flip-flop budget. Before this release the ten units other than ckd_wgt held
 2.55 million cells alone. No setup path fails in any unit run. Hold slack was
 read from the ckd_tdec run only, where it is 38 ps. A unit run times
