@@ -397,8 +397,7 @@ module ckd_ls
   // Two layers share one rotator per antenna and one sine table. A type 1 layer has a
   // pilot on every other RE and a type 2 layer on two of six, so the second layer's
   // values wait 1 or 2 slots when both layers have the same pilot REs, and then use REs
-  // where the first has none. The table is looked up three stages ahead for the layer
-  // that will take the rotator. Every rotated value is then held to stage 8, the first
+  // where the first has none. Every rotated value is then held to stage 8, the first
   // layer's for 2 slots and the second's for 2 minus its wait.
   typedef struct packed {
     logic  present;
