@@ -40,7 +40,7 @@ module ckd_ls
   localparam int unsigned PhaseWidth = 24;
   localparam int unsigned HalfPhase = PhaseWidth / 2;
   localparam int unsigned RotateWidth = 16;
-  localparam int unsigned Stages = 8;
+  localparam int unsigned Stages = 9;
   localparam int unsigned RotateSlots = (NumLayers + 1) / 2;
   localparam int unsigned DelayWidth = 2;
   localparam int unsigned Slots = 3 * ChunkPrbs;
@@ -81,6 +81,12 @@ module ckd_ls
     symbol_t symbol;
   } raw_t;
 
+  // grid values of the rotator stages, with two more for waiting second-layer values
+  typedef struct packed {
+    cplx16_t [MaxAntennas-1:0]   y;
+    pilot_qpsk_t [MaxLayers-1:0] pilot;
+  } late_t;
+
   typedef struct packed {
     logic kprime;
     logic [SlotWidth-1:0] slot;
@@ -92,23 +98,23 @@ module ckd_ls
   tag_t [Stages-1:0] tag_q;
   raw_t [2:0] raw_q;
   sc_t k_in;
-  logic [NumLayers-1:0][PhaseWidth-1:0] phase_low_q;
-  logic [NumLayers-1:0][HalfPhase-1:0] phase_high_q;
-  logic [NumLayers-1:0][RotateWidth-1:0] rotate_phase_q;
   prb_t prb1_q;
   logic [PrbDivWidth-1:0] prb_product;
   prb_t prb2_q;
   logic [RemWidth-1:0] rem2_q;
   logic [RemWidth-1:0] rem_next;
-  logic [NumLayers-1:0][RotateWidth-1:0] ramp_cos;
-  logic [NumLayers-1:0][RotateWidth-1:0] ramp_sin;
+  logic [RotateSlots-1:0][RotateWidth-1:0] ramp_cos;
+  logic [RotateSlots-1:0][RotateWidth-1:0] ramp_sin;
   logic [NumAntennas-1:0][2*LsWidth-1:0] seq_ls;
   pilot_pos_t [Stages-1:3] pos_q;
   pilot_pos_t pos_next;
-  logic [NumLayers-1:0][NumAntennas-1:0][2*LsWidth-1:0] ls3_q;
+  late_t [5:3] late_q;
+  logic [NumAntennas-1:0][2*LsWidth-1:0] seq_ls3_q;
+  logic any_wait;
+  logic long_wait;
   logic upper_half;
   logic [NumLayers-1:0][NumAntennas-1:0][2*LsWidth-1:0] rotated;
-  ramp_cplx_t [NumLayers-1:0] ramp;
+  ramp_cplx_t [RotateSlots-1:0] ramp;
   cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] estimate;
   logic [PilotIndexWidth-1:0] emit_index_q;
   prb_t emit_prb_q;
@@ -276,36 +282,9 @@ module ckd_ls
     end
   end
 
-  // only the low 24 bits of slope * k matter, so the slope is split in halves
-  for (genvar l = 0; l < NumLayers; l++) begin : g_phase_product
-    logic [HalfPhase-1:0] high_product;
-    assign high_product = HalfPhase'(slope_q[l][PhaseWidth-1-:HalfPhase] * k_in);
-
-    always_ff @(posedge clk_i) begin
-      if (accept && grid_i.pass == PassEst2 && layer_en_q[l]) begin
-        phase_low_q[l]  <= slope_q[l][HalfPhase-1:0] * k_in;
-        phase_high_q[l] <= high_product;
-      end
-    end
-  end
-
-  // stage 1: ramp phase, PRB index
+  // stage 1: PRB index
 
   assign prb_product = PrbDivWidth'(tag_q[0].k) * PrbDivWidth'(PrbDivFactor);
-
-  for (genvar l = 0; l < NumLayers; l++) begin : g_rotate_phase
-    // the low bits only feed the rounding carry
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PhaseWidth-1:0] phase_neg;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign phase_neg = PhaseRound - phase_low_q[l] - {phase_high_q[l], HalfPhase'(0)};
-
-    always_ff @(posedge clk_i) begin
-      if (advance && valid_q[0] && tag_q[0].pass == PassEst2 && layer_en_q[l]) begin
-        rotate_phase_q[l] <= phase_neg[PhaseWidth-1-:RotateWidth];
-      end
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (advance && valid_q[0]) begin
@@ -326,18 +305,6 @@ module ckd_ls
       prb2_q   <= prb1_q;
       rem2_q   <= rem_next;
     end
-  end
-
-  // ramp rotator per layer
-
-  for (genvar l = 0; l < NumLayers; l++) begin : g_sincos
-    ckd_sincos u_sincos (
-        .clk_i  (clk_i),
-        .en_i   (advance && layer_en_q[l]),
-        .phase_i(rotate_phase_q[l]),
-        .cos_o  (ramp_cos[l]),
-        .sin_o  (ramp_sin[l])
-    );
   end
 
   // sequence pilots, layer 0 only. A DFT-s-OFDM job has one layer, so the last rotator
@@ -392,53 +359,49 @@ module ckd_ls
     end
   end
 
-  for (genvar l = 0; l < NumLayers; l++) begin : g_ls
-    for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
-      logic signed [LsWidth-1:0] yr;
-      logic signed [LsWidth-1:0] yi;
-      logic signed [LsWidth-1:0] qpsk_re;
-      logic signed [LsWidth-1:0] qpsk_im;
-      assign yr = LsWidth'(raw_q[2].y[a].i);
-      assign yi = LsWidth'(raw_q[2].y[a].q);
-      // y * conj(p) for p = +-1 +-j
-      assign qpsk_re = (raw_q[2].pilot[l].neg_i ? -yr : yr) + (raw_q[2].pilot[l].neg_q ? -yi : yi);
-      assign qpsk_im = (raw_q[2].pilot[l].neg_i ? -yi : yi) - (raw_q[2].pilot[l].neg_q ? -yr : yr);
+  always_comb begin
+    any_wait  = 1'b0;
+    long_wait = 1'b0;
+    for (int unsigned slot = 0; slot < RotateSlots; slot++) begin
+      any_wait  = any_wait || (delay_q[slot] != '0);
+      long_wait = long_wait || (delay_q[slot] == 2'd2);
+    end
+  end
 
-      always_ff @(posedge clk_i) begin
-        if (advance && valid_q[2] && tag_q[2].present[l] && lane_en_q[l][a]) begin
-          if (dfts_q && (l == 0)) begin
-            ls3_q[l][a] <= seq_ls[a];
-          end else begin
-            ls3_q[l][a] <= {qpsk_im, qpsk_re};
-          end
-        end
+  // the waiting stages shift on every advance, like the waiting values' present bits
+  always_ff @(posedge clk_i) begin
+    if (advance && valid_q[2]) begin
+      late_q[3].y     <= raw_q[2].y;
+      late_q[3].pilot <= raw_q[2].pilot;
+    end
+    if (advance && any_wait) begin
+      late_q[4] <= late_q[3];
+    end
+    if (advance && long_wait) begin
+      late_q[5] <= late_q[4];
+    end
+  end
+
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_seq_ls
+    always_ff @(posedge clk_i) begin
+      if (advance && valid_q[2] && dfts_q && tag_q[2].present[0] && lane_en_q[0][a]) begin
+        seq_ls3_q[a] <= seq_ls[a];
       end
     end
   end
 
-  // stages 4 and 5: ramp removal
+  // stages 4 to 6: ramp removal
   // pass 1 multiplies by exactly one, which the 17-bit operand can hold, so both
   // passes share the latency
 
-  for (genvar l = 0; l < NumLayers; l++) begin : g_ramp
-    always_comb begin
-      if (tag_q[3].pass == PassEst2) begin
-        ramp[l] = {RampWidth'($signed(ramp_sin[l])), RampWidth'($signed(ramp_cos[l]))};
-      end else begin
-        ramp[l] = {RampWidth'(0), RampUnity};
-      end
-    end
-  end
-
-  // Two layers share one rotator per antenna. A type 1 layer has a pilot on every other
-  // RE and a type 2 layer on two of six, so the second layer's values wait 1 or 2 slots
-  // when both layers have the same pilot REs, and then use REs where the first has none.
-  // Every rotated value is then held to stage 7, the first layer's for 2 slots and the
-  // second's for 2 minus its wait.
+  // Two layers share one rotator per antenna and one sine table. A type 1 layer has a
+  // pilot on every other RE and a type 2 layer on two of six, so the second layer's
+  // values wait 1 or 2 slots when both layers have the same pilot REs, and then use REs
+  // where the first has none. Every rotated value is then held to stage 8, the first
+  // layer's for 2 slots and the second's for 2 minus its wait.
   typedef struct packed {
-    logic present;
-    logic [NumAntennas-1:0][2*LsWidth-1:0] ls;
-    ramp_cplx_t ramp;
+    logic  present;
+    late_t grid;
   } rotate_in_t;
 
   for (genvar slot = 0; slot < RotateSlots; slot++) begin : g_slot
@@ -453,19 +416,99 @@ module ckd_ls
     logic [NumAntennas-1:0][2*LsWidth-1:0] hold1_q;
     logic [NumAntennas-1:0][2*LsWidth-1:0] hold2_q;
 
+    // Layer choice at the input, four stages before the rotator. A waiting second-layer
+    // value never meets a first-layer pilot, because such an RE is held back, and layers
+    // with no wait have different pilot REs, so the second layer is chosen whenever its
+    // value will be at the rotator.
+    logic slot_en;
+    logic take_second_in;
+    sc_t second_k;
+    pass_e second_pass;
+    sc_t phase_k;
+    logic [PhaseWidth-1:0] phase_slope;
+    logic phase_unity;
+    logic [HalfPhase-1:0] high_product;
+    logic [PhaseWidth-1:0] phase_low_q;
+    logic [HalfPhase-1:0] phase_high_q;
+    // the low bits only feed the rounding carry
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PhaseWidth-1:0] phase_full;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [RotateWidth-1:0] rotate_phase_q;
+    logic [3:0] unity_q;
+
+    assign slot_en = layer_en_q[First] || (Paired && layer_en_q[Second%NumLayers]);
+
+    if (Paired) begin : g_second_choice
+      always_comb begin
+        case (delay_q[slot])
+          2'd1: begin
+            take_second_in = valid_q[0] && tag_q[0].present[Second];
+            second_k = tag_q[0].k;
+            second_pass = tag_q[0].pass;
+          end
+          2'd2: begin
+            take_second_in = valid_q[1] && tag_q[1].present[Second];
+            second_k = tag_q[1].k;
+            second_pass = tag_q[1].pass;
+          end
+          default: begin
+            take_second_in = accept && pilot_i.layer[Second].present && layer_en_q[Second];
+            second_k = k_in;
+            second_pass = grid_i.pass;
+          end
+        endcase
+      end
+    end else begin : g_first_choice
+      assign take_second_in = 1'b0;
+      assign second_k = '0;
+      assign second_pass = PassEst1;
+    end
+
+    assign phase_k = take_second_in ? second_k : k_in;
+    assign phase_slope = take_second_in ? slope_q[Second%NumLayers] : slope_q[First];
+    assign phase_unity = take_second_in ? (second_pass != PassEst2) : (grid_i.pass != PassEst2);
+
+    // only the low 24 bits of slope * k matter, so the slope is split in halves
+    assign high_product = HalfPhase'(phase_slope[PhaseWidth-1-:HalfPhase] * phase_k);
+    assign phase_full = PhaseRound - phase_low_q - {phase_high_q, HalfPhase'(0)};
+
+    always_ff @(posedge clk_i) begin
+      if (advance && slot_en) begin
+        unity_q <= {unity_q[2:0], phase_unity};
+        rotate_phase_q <= phase_full[PhaseWidth-1-:RotateWidth];
+      end
+      if (advance && slot_en && !phase_unity) begin
+        phase_low_q  <= phase_slope[HalfPhase-1:0] * phase_k;
+        phase_high_q <= high_product;
+      end
+    end
+
+    ckd_sincos u_sincos (
+        .clk_i  (clk_i),
+        .en_i   (advance && slot_en),
+        .phase_i(rotate_phase_q),
+        .cos_o  (ramp_cos[slot]),
+        .sin_o  (ramp_sin[slot])
+    );
+
+    always_comb begin
+      if (unity_q[3]) begin
+        ramp[slot] = {RampWidth'(0), RampUnity};
+      end else begin
+        ramp[slot] = {RampWidth'($signed(ramp_sin[slot])), RampWidth'($signed(ramp_cos[slot]))};
+      end
+    end
+
     assign first_in.present = valid_q[3] && tag_q[3].present[First];
-    assign first_in.ls = ls3_q[First];
-    assign first_in.ramp = ramp[First];
+    assign first_in.grid = late_q[3];
 
     if (Paired) begin : g_second
       rotate_in_t second_now;
       logic [2:1] wait_present_q;
-      logic [2:1][NumAntennas-1:0][2*LsWidth-1:0] wait_ls_q;
-      ramp_cplx_t [2:1] wait_ramp_q;
 
       assign second_now.present = valid_q[3] && tag_q[3].present[Second];
-      assign second_now.ls = ls3_q[Second];
-      assign second_now.ramp = ramp[Second];
+      assign second_now.grid = late_q[3];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -477,23 +520,10 @@ module ckd_ls
         end
       end
 
-      always_ff @(posedge clk_i) begin
-        if (advance && delay_q[slot] != '0) begin
-          wait_ls_q[1]   <= second_now.ls;
-          wait_ramp_q[1] <= second_now.ramp;
-        end
-        if (advance && delay_q[slot] == 2'd2) begin
-          wait_ls_q[2]   <= wait_ls_q[1];
-          wait_ramp_q[2] <= wait_ramp_q[1];
-        end
-      end
-
       always_comb begin
         case (delay_q[slot])
-          2'd1:
-          second_in = '{present: wait_present_q[1], ls: wait_ls_q[1], ramp: wait_ramp_q[1]};
-          2'd2:
-          second_in = '{present: wait_present_q[2], ls: wait_ls_q[2], ramp: wait_ramp_q[2]};
+          2'd1: second_in = '{present: wait_present_q[1], grid: late_q[4]};
+          2'd2: second_in = '{present: wait_present_q[2], grid: late_q[5]};
           default: second_in = second_now;
         endcase
       end
@@ -503,41 +533,104 @@ module ckd_ls
 
     assign take_second = second_in.present && !first_in.present;
 
+    // ramp or sequence operand and its sums, shared by the slot's antennas
+    logic seq_slot;
+    logic slot_on;
+    logic signed [RampWidth-1:0] b_re;
+    logic signed [RampWidth:0] b_im;
+    logic signed [RampWidth-1:0] b_re_q;
+    logic signed [RampWidth:0] b_sum_q;
+    logic signed [RampWidth:0] b_diff_q;
+
+    assign seq_slot = SeqSlot && dfts_q;
+    assign slot_on  = seq_slot ? (|lane_en_q[0]) : slot_en;
+
+    // sequence pilots enter at the input, two stages ahead of the LS stage, and are conjugated
+    always_comb begin
+      if (seq_slot) begin
+        b_re = RampWidth'(pilot_i.seq_value.i);
+        b_im = -(RampWidth + 1)'(pilot_i.seq_value.q);
+      end else begin
+        b_re = $signed(ramp[slot][RampWidth-1:0]);
+        b_im = (RampWidth + 1)'($signed(ramp[slot][2*RampWidth-1:RampWidth]));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (advance && slot_on) begin
+        b_re_q   <= b_re;
+        b_sum_q  <= (RampWidth + 1)'(b_re) + b_im;
+        b_diff_q <= b_im - (RampWidth + 1)'(b_re);
+      end
+    end
+
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       logic seq_lane;
       logic lane_on;
+      logic [2*LsWidth-1:0] ls_in;
+      cplx16_t y;
+      logic neg_i;
+      logic neg_q;
+      logic signed [LsWidth-1:0] yr;
+      logic signed [LsWidth-1:0] yi;
+      logic signed [LsWidth-1:0] qpsk_re;
+      logic signed [LsWidth-1:0] qpsk_im;
       logic [2*LsWidth-1:0] operand_a;
-      ramp_cplx_t operand_b;
+      logic signed [LsWidth-1:0] a_re_q;
+      logic signed [LsWidth-1:0] a_im_q;
+      logic signed [LsWidth:0] a_sum_q;
 
-      assign seq_lane = SeqSlot && dfts_q;
+      assign seq_lane = seq_slot;
       assign lane_on = seq_lane ? lane_en_q[0][a] :
           (lane_en_q[First][a] || (Paired && lane_en_q[Second%NumLayers][a]));
+      assign y = take_second ? second_in.grid.y[a] : first_in.grid.y[a];
+      assign neg_i = take_second ? second_in.grid.pilot[Second%NumLayers].neg_i :
+          first_in.grid.pilot[First].neg_i;
+      assign neg_q = take_second ? second_in.grid.pilot[Second%NumLayers].neg_q :
+          first_in.grid.pilot[First].neg_q;
+      assign yr = LsWidth'(y.i);
+      assign yi = LsWidth'(y.q);
+
+      // y * conj(p) for p = +-1 +-j
+      assign qpsk_re = (neg_i ? -yr : yr) + (neg_q ? -yi : yi);
+      assign qpsk_im = (neg_i ? -yi : yi) - (neg_q ? -yr : yr);
+      assign ls_in = (slot == 0 && dfts_q) ? seq_ls3_q[a] : {qpsk_im, qpsk_re};
 
       always_comb begin
         if (seq_lane) begin
-          operand_a = {LsWidth'(raw_q[0].y[a].q) << 1, LsWidth'(raw_q[0].y[a].i) << 1};
-          operand_b = {RampWidth'(raw_q[0].seq_value.q), RampWidth'(raw_q[0].seq_value.i)};
-        end else if (take_second) begin
-          operand_a = second_in.ls[a];
-          operand_b = second_in.ramp;
+          operand_a = {LsWidth'(grid_i.re[a].q) << 1, LsWidth'(grid_i.re[a].i) << 1};
         end else begin
-          operand_a = first_in.ls[a];
-          operand_b = first_in.ramp;
+          operand_a = ls_in;
         end
       end
 
-      ckd_cmul #(
+      always_ff @(posedge clk_i) begin
+        if (advance && lane_on) begin
+          a_re_q <= $signed(operand_a[LsWidth-1:0]);
+          a_im_q <= $signed(operand_a[2*LsWidth-1:LsWidth]);
+          a_sum_q <= (LsWidth + 1)'($signed(
+              operand_a[LsWidth-1:0]
+          )) + (LsWidth + 1)'($signed(
+              operand_a[2*LsWidth-1:LsWidth]
+          ));
+        end
+      end
+
+      ckd_ls_rotate #(
           .AWidth  (LsWidth),
           .BWidth  (RampWidth),
           .OutWidth(LsWidth),
           .Shift   (RampShift)
       ) u_ramp (
-          .clk_i (clk_i),
-          .en_i  (advance && lane_on),
-          .conj_i(seq_lane),
-          .a_i   (operand_a),
-          .b_i   (operand_b),
-          .p_o   (slot_out[slot][a])
+          .clk_i   (clk_i),
+          .en_i    (advance && lane_on),
+          .a_re_i  (a_re_q),
+          .a_im_i  (a_im_q),
+          .a_sum_i (a_sum_q),
+          .b_re_i  (b_re_q),
+          .b_sum_i (b_sum_q),
+          .b_diff_i(b_diff_q),
+          .p_o     (slot_out[slot][a])
       );
 
       always_ff @(posedge clk_i) begin
@@ -548,7 +641,7 @@ module ckd_ls
       end
     end
 
-    // values at stage 7
+    // values at stage 8
     assign rotated[First] = hold2_q;
     if (Paired) begin : g_second_out
       always_comb begin
@@ -561,10 +654,24 @@ module ckd_ls
     end
 
 `ifndef SYNTHESIS
+    logic [3:0] take_second_in_q;
+
+    always_ff @(posedge clk_i) begin
+      if (advance) begin
+        take_second_in_q <= {take_second_in_q[2:0], take_second_in};
+      end
+    end
+
     rotator_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance |-> !(first_in.present && second_in.present && !(SeqSlot && dfts_q)))
     else $error("ckd_ls: rotator slot %0d asked for two layers at once", slot);
+
+    ramp_for_layer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      advance && !(SeqSlot && dfts_q) && (first_in.present || second_in.present)
+        |-> take_second == take_second_in_q[3])
+    else $error("ckd_ls: rotator slot %0d looked up the other layer's ramp", slot);
 `endif
   end
 
