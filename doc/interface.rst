@@ -60,7 +60,8 @@ types provided the field names match. The data width is 256 bits on AXI4 and
      - Layer lanes built
    * - ``MaxPrbs``
      - 273
-     - PRBs held by the channel, covariance and weight RAMs
+     - PRBs held by the channel, covariance and weight RAMs, and the largest
+       ``prb_count`` that validation accepts
    * - ``AddrWidth``
      - 48
      - AXI4 address width
@@ -692,7 +693,7 @@ antennas and streams to those in use.
      - ``carrier_start`` is at most 2,199
    * - 3
      - ``PRB_RANGE``
-     - ``prb_count`` is at least 1 and ``prb_start + prb_count`` is at most 273
+     - ``prb_count`` is 1 to ``Cfg.MaxPrbs``, and ``prb_start + prb_count`` is at most 273
    * - 4
      - ``SYMBOLS``
      - ``symbol_count`` is at least 1 and ``symbol_start + symbol_count`` is at most 14

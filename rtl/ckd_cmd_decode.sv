@@ -37,6 +37,7 @@ module ckd_cmd_decode
 
   localparam logic [SymbolWidth:0] SlotEnd = (SymbolWidth + 1)'(SymbolsPerSlot);
   localparam logic [PrbWidth:0] CarrierEnd = (PrbWidth + 1)'(CarrierPrbs);
+  localparam logic [PrbWidth:0] MaxPrbCount = (PrbWidth + 1)'(Cfg.MaxPrbs);
 
   typedef logic [NumErrors:1] error_flags_t;
   typedef logic [QmSumWidth-1:0] qm_sum_t;
@@ -215,7 +216,8 @@ module ckd_cmd_decode
     error_flags = '0;
     error_flags[ErrSlotNumber] = desc_i.slot_number > 5'(MaxSlotNumber);
     error_flags[ErrCarrierStart] = desc_i.carrier_start > CrbWidth'(MaxCarrierStart);
-    error_flags[ErrPrbRange] = (desc_i.prb_count == '0) || (prb_end > CarrierEnd);
+    error_flags[ErrPrbRange] = (desc_i.prb_count == '0) || (prb_end > CarrierEnd) ||
+        ({1'b0, desc_i.prb_count} > MaxPrbCount);
     error_flags[ErrSymbols] = !symbols_ok;
     error_flags[ErrDmrsConfig] = !dmrs_ok;
     error_flags[ErrLayersAntennas] = (desc_i.num_layers == '0) ||

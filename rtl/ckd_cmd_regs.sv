@@ -514,7 +514,9 @@ module ckd_cmd_regs
   assign enable_o = enable_q;
   assign fatal_o = fatal_q;
   assign slot_ready_o = slot_ready_q;
-  assign abort_valid_o = apply_to(KindAbort);
+  // An abort write is always accepted, so it is decoded without write_ok, which reads
+  // idle_i. No path then runs from the ckd_dma status to the abort in one cycle.
+  assign abort_valid_o = write_fire && (w_strb_q == 4'hF) && (write_kind == KindAbort);
   assign abort_index_o = w_data_q[RingIndexWidth-1:0];
   assign dring_base_o = {dring_base_q, DringBaseLsb'(0)};
   assign dring_mask_o = dring_mask;

@@ -12,6 +12,8 @@ ANTENNAS = 4
 STREAMS = 4
 POSITIONS = 4
 CARRIER_PRBS = 273
+# the configuration's MaxPrbs, set from the command line
+MAX_PRBS = CARRIER_PRBS
 SUBCARRIERS = 12
 
 ERRORS = (
@@ -204,7 +206,7 @@ def validate(d):
     rules = [
         d.slot_number > 19,
         d.carrier_start > 2199,
-        d.prb_count == 0 or d.prb_start + d.prb_count > CARRIER_PRBS,
+        d.prb_count == 0 or d.prb_start + d.prb_count > CARRIER_PRBS or d.prb_count > MAX_PRBS,
         not symbols_ok(d),
         not dmrs_ok(d) or not has_data_re(d),
         not (1 <= d.num_layers <= 4 and 1 <= d.num_antennas <= 4
@@ -338,13 +340,13 @@ def valid_desc(rng, double=None, type_b=None, additional=None, duration=None, po
     d.dfts = (rng.random() < 0.25) if dfts is None else dfts
     if d.dfts:
         d.dmrs_type2, d.cdm_no_data = 0, 2
-        d.prb_count = rng.choice([n for n in range(1, CARRIER_PRBS + 1) if is_smooth(n)])
+        d.prb_count = rng.choice([n for n in range(1, MAX_PRBS + 1) if is_smooth(n)])
         d.num_antennas = rng.randint(1, 4)
         d.num_layers = 1
     else:
         d.dmrs_type2 = rng.getrandbits(1)
         d.cdm_no_data = rng.randint(1, 3 if d.dmrs_type2 else 2)
-        d.prb_count = rng.choice([1, CARRIER_PRBS, rng.randint(1, CARRIER_PRBS)])
+        d.prb_count = rng.choice([1, MAX_PRBS, rng.randint(1, MAX_PRBS)])
         d.num_antennas = rng.randint(1, 4)
         d.num_layers = rng.randint(1, d.num_antennas)
     d.prb_start = rng.randint(0, CARRIER_PRBS - d.prb_count)
@@ -391,6 +393,10 @@ def _break(rng, d, code):
     elif code == ERR["PRB_RANGE"]:
         if rng.random() < 0.3:
             d.prb_count = 0
+        elif MAX_PRBS < CARRIER_PRBS and rng.random() < 0.5:
+            # inside the carrier, above the configuration
+            d.prb_count = rng.choice([MAX_PRBS + 1, rng.randint(MAX_PRBS + 1, CARRIER_PRBS)])
+            d.prb_start = rng.randint(0, CARRIER_PRBS - d.prb_count)
         else:
             d.prb_count = rng.randint(1, 511)
             d.prb_start = rng.randint(max(0, CARRIER_PRBS + 1 - d.prb_count), 511)
@@ -471,7 +477,7 @@ def _break(rng, d, code):
             d.cdm_no_data = rng.choice([0, 1, 3])
     elif code == ERR["DFTS_PRB_COUNT"]:
         d.dfts = 1
-        d.prb_count = rng.choice([n for n in range(1, CARRIER_PRBS + 1) if not is_smooth(n)])
+        d.prb_count = rng.choice([n for n in range(1, MAX_PRBS + 1) if not is_smooth(n)])
         d.prb_start = rng.randint(0, CARRIER_PRBS - d.prb_count)
     elif code == ERR["COV_GROUP"]:
         d.cov_group_log2 = rng.randint(5, 7)
@@ -563,6 +569,12 @@ def check_coverage(descs, results):
         missing.append("allocation without a data RE")
     if not any(r["num_positions"] == 4 and r["error"] == 0 for r in results):
         missing.append("four positions")
+    if not any(r["error"] == 0 and d.prb_count == MAX_PRBS for d, r in zip(descs, results)):
+        missing.append("a valid job of MaxPrbs PRBs")
+    if MAX_PRBS < CARRIER_PRBS and not any(
+            r["error"] == ERR["PRB_RANGE"] and d.prb_count > MAX_PRBS
+            and d.prb_start + d.prb_count <= CARRIER_PRBS for d, r in zip(descs, results)):
+        missing.append("a PRB count above MaxPrbs inside the carrier")
     return missing
 
 
@@ -571,7 +583,11 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=4000)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--max-prbs", type=int, default=CARRIER_PRBS,
+                        help="MaxPrbs of the configuration under test")
     args = parser.parse_args()
+    global MAX_PRBS
+    MAX_PRBS = args.max_prbs
 
     descs = vectors(args.seed, args.count)
     results = [decode(d) for d in descs]

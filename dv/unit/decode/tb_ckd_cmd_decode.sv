@@ -1,5 +1,19 @@
-module tb_ckd_cmd_decode;
+module tb_ckd_cmd_decode
   import ckd_pkg::*;
+#(
+    parameter int unsigned MaxPrbs = CfgDefault.MaxPrbs
+);
+
+  localparam cfg_t Cfg = '{
+      NumAntennas: CfgDefault.NumAntennas,
+      NumLayers: CfgDefault.NumLayers,
+      MaxPrbs: MaxPrbs,
+      AddrWidth: CfgDefault.AddrWidth,
+      IdWidth: CfgDefault.IdWidth,
+      QueueDepth: CfgDefault.QueueDepth,
+      MaxReads: CfgDefault.MaxReads,
+      MaxWrites: CfgDefault.MaxWrites
+  };
 
   localparam int unsigned DescValues = 27 + 9 * MaxLayers + MaxAntennas + MaxStreams + 1;
   localparam int unsigned ExpectValues = 4 + MaxStreams + 1 + 2 * MaxPositions + 1 +
@@ -25,7 +39,9 @@ module tb_ckd_cmd_decode;
   job_t job_out;
   error_e error_out;
 
-  ckd_cmd_decode u_dut (
+  ckd_cmd_decode #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .valid_i     (valid_in),
