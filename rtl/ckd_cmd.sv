@@ -65,7 +65,8 @@ module ckd_cmd
   ring_index_t cring_cons;
   logic cring_reset;
   ring_index_t cring_prod;
-  coef_bank_t [FirBanks-1:0] coef;
+  coef_bank_t coef;
+  logic coef_ready;
   logic coef_lock;
   logic coef_lock_bank;
 
@@ -89,6 +90,7 @@ module ckd_cmd
   ring_index_t head_index;
   logic head_abort;
   logic [TimeWidth-1:0] head_issue_time;
+  logic head_blocked;
   logic head_read;
   logic [2:0] head_beat;
   logic [BeatBits-1:0] head_data;
@@ -178,6 +180,7 @@ module ckd_cmd
       .coef_lock_i     (coef_lock),
       .coef_lock_bank_i(coef_lock_bank),
       .coef_o          (coef),
+      .coef_ready_o    (coef_ready),
       .clk_en_i        (clk_en_o)
   );
 
@@ -219,6 +222,7 @@ module ckd_cmd
       .head_index_o     (head_index),
       .head_abort_o     (head_abort),
       .head_issue_time_o(head_issue_time),
+      .head_blocked_o   (head_blocked),
       .head_read_i      (head_read),
       .head_beat_i      (head_beat),
       .head_data_o      (head_data),
@@ -261,6 +265,7 @@ module ckd_cmd
       .head_index_i     (head_index),
       .head_abort_i     (head_abort),
       .head_issue_time_i(head_issue_time),
+      .head_blocked_i   (head_blocked),
       .head_read_o      (head_read),
       .head_beat_o      (head_beat),
       .head_data_i      (head_data),
@@ -277,6 +282,7 @@ module ckd_cmd
       .decode_job_i     (decode_job),
       .decode_error_i   (decode_error),
       .coef_i           (coef),
+      .coef_ready_i     (coef_ready),
       .coef_lock_o      (coef_lock),
       .coef_lock_bank_o (coef_lock_bank),
       .job_done_set_o   (job_done_set),

@@ -39,9 +39,11 @@ module ckd_cmd_regs
     input logic                        slot_done_set_i,
     input logic                        job_error_set_i,
 
-    input  logic                      coef_lock_i,
-    input  logic                      coef_lock_bank_i,
-    output coef_bank_t [FirBanks-1:0] coef_o,
+    // the locked bank is copied out for the running job
+    input  logic       coef_lock_i,
+    input  logic       coef_lock_bank_i,
+    output coef_bank_t coef_o,
+    output logic       coef_ready_o,
 
     input logic [NumUnits-1:0] clk_en_i
 );
@@ -62,6 +64,9 @@ module ckd_cmd_regs
   localparam int unsigned CoefSetLsb = CoefTapLsb + CoefTapBits;
   localparam int unsigned CoefBankLsb = CoefSetLsb + CoefSetBits;
   localparam int unsigned CounterIndexBits = 4;
+  localparam int unsigned CoefAddrWidth = CoefBankBits + CoefSetBits + CoefTapBits;
+  localparam int unsigned CoefWords = 2 ** CoefAddrWidth;
+  localparam int unsigned CopyIndexWidth = CoefSetBits + CoefTapBits;
 
   if (unsigned'($clog2(Cfg.QueueDepth + 1)) > StatusQueueWidth) begin : g_queue_width_check
     $error("STATUS.QUEUE is too narrow for the queue depth");
@@ -157,7 +162,6 @@ module ckd_cmd_regs
   logic        [   Log2Width-1:0] cring_log2_q;
   ring_index_t                    cring_cons_q;
   counter_t    [    NumUnits-1:0] counter_q;
-  coef_bank_t  [    FirBanks-1:0] coef_q;
 
   ring_index_t                    dring_mask;
   ring_index_t                    cring_mask;
@@ -177,11 +181,13 @@ module ckd_cmd_regs
 
   logic                           read_fire;
   logic                           read_pending_q;
+  logic                           coef_clearing;
+  logic                           write_waits;
 
   // A write waits while a read is taken or pending, so a read accepted in the
   // cycle a write would execute still returns the old value.
   assign write_fire = aw_held_q && w_held_q && (!b_valid_q || lite_req_i.b_ready) && !read_fire
-      && !read_pending_q;
+      && !read_pending_q && !write_waits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,6 +235,8 @@ module ckd_cmd_regs
   logic [CoefTapBits-1:0] write_tap;
 
   assign write_kind = offset_kind(aw_offset_q);
+  // coefficient writes wait until the ram is cleared after reset
+  assign write_waits = coef_clearing && (write_kind == KindCoef);
   assign ring_config_open = !enable_q && idle_i;
   assign write_bank = aw_offset_q[CoefBankLsb+:CoefBankBits];
   assign write_set = aw_offset_q[CoefSetLsb+:CoefSetBits];
@@ -385,22 +393,111 @@ module ckd_cmd_regs
     end
   end
 
-  // coefficient banks
-  for (genvar bank = 0; bank < FirBanks; bank++) begin : g_bank
-    for (genvar set = 0; set < FirSets; set++) begin : g_set
-      for (genvar tap = 0; tap < FirTaps; tap++) begin : g_tap
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            coef_q[bank][set][tap] <= '0;
-          end else if (apply_to(
-                  KindCoef
-              ) && (write_bank == CoefBankBits'(unsigned'(bank))) &&
-                  (write_set == CoefSetBits'(unsigned'(set))) &&
-                  (write_tap == CoefTapBits'(unsigned'(tap)))) begin
-            coef_q[bank][set][tap] <= coef_t'(w_data_q[15:0]);
+  // Coefficient RAM, one word per coefficient at {bank, set, tap}. It is cleared after
+  // reset, because the banks read as zero until firmware writes them, and a read in the
+  // meantime returns zero without the RAM.
+  logic [CoefAddrWidth:0] clear_index_q;
+  logic coef_write;
+  logic coef_read;
+  logic coef_read_q;
+  logic copy_read;
+  logic ram_request;
+  logic ram_write;
+  logic [CoefAddrWidth-1:0] ram_addr;
+  logic [15:0] ram_wdata;
+  logic [15:0] ram_rdata;
+  logic [CopyIndexWidth-1:0] copy_index_q;
+  logic copy_issued_q;
+  logic copy_capture_q;
+  logic [CopyIndexWidth-1:0] copy_capture_index_q;
+  logic copy_done_q;
+  coef_bank_t job_coef_q;
+
+  assign coef_clearing = !clear_index_q[CoefAddrWidth];
+  assign coef_write = apply_to(KindCoef) && (write_tap < CoefTapBits'(FirTaps));
+  assign coef_read = read_fire && !coef_clearing &&
+      (lite_req_i.ar.addr[RegAddrWidth-1:CoefWindowBits] ==
+       RegCoefBase[RegAddrWidth-1:CoefWindowBits]);
+  assign copy_read = coef_lock_i && !copy_issued_q && !coef_clearing && !coef_write && !coef_read;
+  assign ram_request = coef_clearing || coef_write || coef_read || copy_read;
+  assign ram_write = coef_clearing || coef_write;
+  assign ram_wdata = coef_clearing ? '0 : w_data_q[15:0];
+
+  always_comb begin
+    if (coef_clearing) begin
+      ram_addr = clear_index_q[CoefAddrWidth-1:0];
+    end else if (coef_write) begin
+      ram_addr = {write_bank, write_set, write_tap};
+    end else if (coef_read) begin
+      ram_addr = lite_req_i.ar.addr[CoefWindowBits-1:WordLsb];
+    end else begin
+      ram_addr = {coef_lock_bank_i, copy_index_q};
+    end
+  end
+
+  ckd_ram_sp #(
+      .Words(CoefWords),
+      .Width(16),
+      .FlopBits(0)
+  ) u_coef_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_request),
+      .we_i   (ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_index_q <= '0;
+      coef_read_q   <= 1'b0;
+    end else begin
+      if (coef_clearing) begin
+        clear_index_q <= clear_index_q + 1'b1;
+      end
+      if (read_fire) begin
+        coef_read_q <= coef_read;
+      end
+    end
+  end
+
+  // copy of the locked bank, set by set, in the cycles the registers leave the RAM free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_index_q <= '0;
+      copy_issued_q <= 1'b0;
+      copy_capture_q <= 1'b0;
+      copy_capture_index_q <= '0;
+      copy_done_q <= 1'b0;
+    end else begin
+      copy_capture_q <= copy_read;
+      copy_capture_index_q <= copy_index_q;
+      if (!coef_lock_i) begin
+        copy_index_q  <= '0;
+        copy_issued_q <= 1'b0;
+        copy_done_q   <= 1'b0;
+      end else begin
+        if (copy_read) begin
+          if (copy_index_q == {CoefSetBits'(FirSets - 1), CoefTapBits'(FirTaps - 1)}) begin
+            copy_issued_q <= 1'b1;
+          end else if (copy_index_q[CoefTapBits-1:0] == CoefTapBits'(FirTaps - 1)) begin
+            copy_index_q <= {copy_index_q[CopyIndexWidth-1:CoefTapBits] + 1'b1, CoefTapBits'(0)};
+          end else begin
+            copy_index_q <= copy_index_q + 1'b1;
           end
         end
+        if (copy_capture_q && copy_issued_q) begin
+          copy_done_q <= 1'b1;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_capture_q) begin
+      job_coef_q[copy_capture_index_q[CopyIndexWidth-1:CoefTapBits]][
+          copy_capture_index_q[CoefTapBits-1:0]] <= coef_t'(ram_rdata);
     end
   end
 
@@ -432,12 +529,8 @@ module ckd_cmd_regs
   end
 
   always_comb begin
-    logic [CoefBankBits-1:0] bank;
-    logic [CoefSetBits-1:0] set;
     logic [CoefTapBits-1:0] tap;
     logic [CounterIndexBits-1:0] unit;
-    bank = read_offset[CoefBankLsb+:CoefBankBits];
-    set = read_offset[CoefSetLsb+:CoefSetBits];
     tap = read_offset[CoefTapLsb+:CoefTapBits];
     unit = read_offset[CounterWindowBits-1:WordLsb];
     read_data = '0;
@@ -469,8 +562,8 @@ module ckd_cmd_regs
       KindCringCons: read_data[RingIndexWidth-1:0] = cring_cons_q;
       KindCounter: read_data = counter_q[unit];
       KindCoef: begin
-        if (tap < CoefTapBits'(FirTaps)) begin
-          read_data[15:0] = unsigned'(coef_q[bank][set][tap]);
+        if ((tap < CoefTapBits'(FirTaps)) && coef_read_q) begin
+          read_data[15:0] = ram_rdata;
         end
       end
       KindAbort, KindCounterCtrl: read_data = '0;
@@ -524,7 +617,8 @@ module ckd_cmd_regs
   assign cring_base_o = {cring_base_q, CringBaseLsb'(0)};
   assign cring_mask_o = cring_mask;
   assign cring_cons_o = cring_cons_q;
-  assign coef_o = coef_q;
+  assign coef_o = job_coef_q;
+  assign coef_ready_o = copy_done_q;
 
 `ifndef SYNTHESIS
   b_held :
@@ -545,6 +639,16 @@ module ckd_cmd_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((dring_prod_q & ~dring_mask) == '0) && ((cring_cons_q & ~cring_mask) == '0))
   else $error("ckd_cmd_regs: ring index above its size");
+
+  copy_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    copy_capture_q |-> (copy_capture_index_q[CoefTapBits-1:0] < CoefTapBits'(FirTaps)))
+  else $error("ckd_cmd_regs: coefficient copy past the last tap");
+
+  no_write_to_locked_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    coef_write && coef_lock_i |-> (write_bank != coef_lock_bank_i))
+  else $error("ckd_cmd_regs: write to the bank being copied");
 
   enable_not_set_while_fatal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q && !enable_q |=> !enable_q)

@@ -44,6 +44,7 @@ module ckd_cmd_ring
     output ring_index_t                 head_index_o,
     output logic                        head_abort_o,
     output logic        [TimeWidth-1:0] head_issue_time_o,
+    output logic                        head_blocked_o,
     input  logic                        head_read_i,
     input  logic        [          2:0] head_beat_i,
     output logic        [ BeatBits-1:0] head_data_o,
@@ -146,9 +147,9 @@ module ckd_cmd_ring
   logic beat_last;
   logic beat_write;
 
-  // head reads win the single ram port; beats wait for at most eight cycles
-  assign desc_beat_ready_o = !head_read_i;
-  assign beat_fire = desc_beat_valid_i && desc_beat_ready_o;
+  // beats win the single ram port, because ckd_dma has no room to hold them back
+  assign desc_beat_ready_o = 1'b1;
+  assign beat_fire = desc_beat_valid_i;
   assign beat_last = beat_fire && desc_beat_i.last;
   assign beat_write = beat_fire && !dropping;
   assign desc_error_o = beat_fire && desc_beat_i.error;
@@ -257,6 +258,7 @@ module ckd_cmd_ring
   logic ram_request;
   logic [$clog2(RamWords)-1:0] ram_addr;
 
+  assign head_blocked_o = beat_write;
   assign ram_request = head_read_i || beat_write;
   assign ram_addr = head_read_i ? {head_entry, head_beat_i} : {fill_q[EntryBits-1:0], beat_q};
 
@@ -339,6 +341,10 @@ module ckd_cmd_ring
   cons_masked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cons_q & ~dring_mask_i) == '0)
   else $error("ckd_cmd_ring: consumer index above ring size");
+
+  port_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_read_i && beat_write))
+  else $error("ckd_cmd_ring: head read in the cycle of a beat write");
 
   pop_needs_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> (used != '0))

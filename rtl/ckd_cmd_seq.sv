@@ -18,6 +18,7 @@ module ckd_cmd_seq
     input  ring_index_t                 head_index_i,
     input  logic                        head_abort_i,
     input  logic        [TimeWidth-1:0] head_issue_time_i,
+    input  logic                        head_blocked_i,
     output logic                        head_read_o,
     output logic        [          2:0] head_beat_o,
     input  logic        [ BeatBits-1:0] head_data_i,
@@ -36,9 +37,10 @@ module ckd_cmd_seq
     input  job_t        decode_job_i,
     input  error_e      decode_error_i,
 
-    input  coef_bank_t [FirBanks-1:0] coef_i,
-    output logic                      coef_lock_o,
-    output logic                      coef_lock_bank_o,
+    input  coef_bank_t coef_i,
+    input  logic       coef_ready_i,
+    output logic       coef_lock_o,
+    output logic       coef_lock_bank_o,
 
     output logic job_done_set_o,
     output logic slot_done_set_o,
@@ -129,7 +131,7 @@ module ckd_cmd_seq
   logic [BeatIndexBits-1:0] capture_beat_q;
   logic decode_valid_q;
 
-  assign head_read_o = (state_q == SeqLoad) && !read_done_q;
+  assign head_read_o = (state_q == SeqLoad) && !read_done_q && !head_blocked_i;
   assign head_beat_o = read_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,7 +254,10 @@ module ckd_cmd_seq
 
   assign issuing = (state_q == SeqRun);
   assign pilot_last = (3'(pilot_index_q) + 3'd1 >= job_view.num_positions);
-  assign gather_load = issuing && !gather_done_q && (!gather_valid_q || gather_ready_i);
+  // the FIR coefficients are used from the second estimation pass on, so its commands wait
+  // for the copy of the job's bank
+  assign gather_load = issuing && !gather_done_q && (!gather_valid_q || gather_ready_i) &&
+      (coef_ready_i || (gather_pass_q == PassEst1));
   assign pilot_load = issuing && !pilot_done_q && (!pilot_valid_q || pilot_cmd_ready_i);
 
   always_comb begin
@@ -551,7 +556,7 @@ module ckd_cmd_seq
   // decoded job with the coefficients of its bank
   always_comb begin
     job_o = job_view;
-    job_o.fir_coef = coef_i[job_view.fir_bank];
+    job_o.fir_coef = coef_i;
   end
 
   assign coef_lock_o = active_q;
@@ -657,6 +662,11 @@ module ckd_cmd_seq
       record_o
   ))
   else $error("ckd_cmd_seq: record request dropped");
+
+  coefficients_before_pass2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gather_valid_o && (gather_o.pass != PassEst1) |-> coef_ready_i)
+  else $error("ckd_cmd_seq: second pass before the coefficients are copied");
 
   commands_only_while_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -387,13 +387,6 @@ module ckd_dma
   ))
   else $error("ckd_dma: grid stream changed while stalled");
 
-  desc_beat_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    desc_beat_valid_o && !desc_beat_ready_i |=> desc_beat_valid_o && $stable(
-      desc_beat_o
-  ))
-  else $error("ckd_dma: descriptor beat changed while stalled");
-
   idle_means_nothing_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o |-> (reads_outstanding == '0) && (writes_outstanding == '0))

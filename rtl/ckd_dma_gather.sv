@@ -45,11 +45,8 @@ module ckd_dma_gather
   localparam int unsigned SpanWidth = 10;
   localparam int unsigned WordWidth = 3;
   localparam int unsigned WordsPerBeat = BeatBits / 32;
-  localparam int unsigned BurstWidth = $clog2(BurstBeats);
-  localparam int unsigned BufferPointerWidth = $clog2(BufferBeats);
-  localparam int unsigned BufferCountWidth = $clog2(BufferBeats + 1);
   localparam int unsigned SpanDepth = 4;
-  localparam int unsigned SegmentDepth = 32;
+  localparam int unsigned SegmentDepth = 16;
   localparam int unsigned ChunkSubcarriers = ChunkPrbs * SubcarriersPerPrb;
 
   typedef logic [AddrWidth-1:0] address_t;
@@ -72,11 +69,6 @@ module ckd_dma_gather
     segment_info_t info;
     logic [MaxAntennas-1:0][WordWidth-1:0] word_offset;
   } segment_t;
-
-  typedef struct packed {
-    logic [BeatAddrWidth-1:0] beat;
-    logic [SpanWidth-1:0] beats;
-  } span_t;
 
   logic clear;
   assign clear = flush_i || abort_i;
@@ -258,7 +250,8 @@ module ckd_dma_gather
   logic segment_ready;
   logic [MaxAntennas-1:0] span_ready;
   logic [MaxAntennas-1:0] span_push;
-  span_t [MaxAntennas-1:0] span_in;
+  logic [MaxAntennas-1:0][BeatAddrWidth-1:0] span_beat;
+  logic [MaxAntennas-1:0][SpanWidth-1:0] span_beats;
   segment_t segment_in;
 
   assign d_free = !d_valid_q || e_free;
@@ -308,8 +301,8 @@ module ckd_dma_gather
       logic [SpanWidth+4:0] span_end;
       span_end = (SpanWidth + 5)'(e_start_q[a][4:0]) + ((SpanWidth + 5)'(e_info_q.last_index) << 2)
           + (SpanWidth + 5)'(3'd3);
-      span_in[a].beat = e_start_q[a][AddrWidth-1:5];
-      span_in[a].beats = SpanWidth'(span_end >> 5) + 1'b1;
+      span_beat[a] = e_start_q[a][AddrWidth-1:5];
+      span_beats[a] = SpanWidth'(span_end >> 5) + 1'b1;
       segment_in.word_offset[a] = e_start_q[a][4:2];
     end
   end
@@ -320,202 +313,44 @@ module ckd_dma_gather
     assign span_push[a] = push && antenna_enable_q[a];
   end
 
-  // burst generation per antenna
-  logic [MaxAntennas-1:0] span_valid;
-  span_t [MaxAntennas-1:0] span_out;
-  logic [MaxAntennas-1:0] span_pop;
-  logic [MaxAntennas-1:0][BeatAddrWidth-1:0] cursor_q;
-  logic [MaxAntennas-1:0][SpanWidth-1:0] left_q;
-  logic [MaxAntennas-1:0][BufferCountWidth-1:0] reserved_q;
-  logic [MaxAntennas-1:0][BurstWidth:0] burst_beats;
-  logic [MaxAntennas-1:0] eligible;
-  logic [MaxAntennas-1:0] grant;
-  logic [MaxAntennas-1:0] buffer_read;
-  logic [AntennaWidth-1:0] last_grant_q;
-  logic [AntennaWidth-1:0] grant_index;
-  logic grant_any;
-  logic burst_free;
-  logic burst_valid_q;
-  logic [AntennaWidth-1:0] burst_antenna_q;
-  address_t burst_addr_q;
-  logic [LenWidth-1:0] burst_len_q;
-
-  logic [MaxAntennas-1:0][$clog2(SpanDepth+1)-1:0] span_count;
   logic [$clog2(SegmentDepth+1)-1:0] segment_count;
 
-  for (genvar a = 0; a < MaxAntennas; a++) begin : g_burst
-    logic [BurstWidth:0] to_boundary;
-
-    ckd_fifo #(
-        .T(span_t),
-        .Depth(SpanDepth)
-    ) u_spans (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (clear),
-        .in_valid_i (span_push[a]),
-        .in_ready_o (span_ready[a]),
-        .in_i       (span_in[a]),
-        .out_valid_o(span_valid[a]),
-        .out_ready_i(span_pop[a]),
-        .out_o      (span_out[a]),
-        .count_o    (span_count[a])
-    );
-
-    assign span_pop[a] = span_valid[a] && (left_q[a] == '0);
-    assign to_boundary = (BurstWidth + 1)'(BurstBeats) -
-        (BurstWidth + 1)'(cursor_q[a][BurstWidth-1:0]);
-    assign burst_beats[a] = (SpanWidth'(to_boundary) < left_q[a]) ? to_boundary :
-        (BurstWidth + 1)'(left_q[a]);
-    assign eligible[a] = (left_q[a] != '0) &&
-        ((BufferCountWidth + 1)'(reserved_q[a]) + (BufferCountWidth + 1)'(burst_beats[a]) <=
-         (BufferCountWidth + 1)'(BufferBeats));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cursor_q <= '0;
-      left_q <= '0;
-      reserved_q <= '0;
-    end else if (clear) begin
-      cursor_q <= '0;
-      left_q <= '0;
-      reserved_q <= '0;
-    end else begin
-      for (int unsigned a = 0; a < MaxAntennas; a++) begin
-        if (span_pop[a]) begin
-          cursor_q[a] <= span_out[a].beat;
-          left_q[a]   <= span_out[a].beats;
-        end else if (grant[a]) begin
-          // every burst but a span's last ends on a burst boundary, and the cursor is
-          // reloaded after the last one, so the next boundary is always right
-          cursor_q[a] <= {cursor_q[a][BeatAddrWidth-1:BurstWidth] + 1'b1, BurstWidth'(0)};
-          left_q[a]   <= left_q[a] - SpanWidth'(burst_beats[a]);
-        end
-        reserved_q[a] <= reserved_q[a] + (grant[a] ? BufferCountWidth'(burst_beats[a]) : '0)
-            - BufferCountWidth'(buffer_read[a]);
-      end
-    end
-  end
-
-  // round robin from the antenna after the last grant
-  always_comb begin
-    grant_any   = 1'b0;
-    grant_index = '0;
-    for (int unsigned step = 1; step <= MaxAntennas; step++) begin
-      logic [AntennaWidth-1:0] candidate;
-      candidate = last_grant_q + AntennaWidth'(step);
-      if (!grant_any && eligible[candidate]) begin
-        grant_any   = 1'b1;
-        grant_index = candidate;
-      end
-    end
-  end
-
-  assign burst_free = !burst_valid_q || burst_ready_i;
-
-  for (genvar a = 0; a < MaxAntennas; a++) begin : g_grant
-    assign grant[a] = burst_free && grant_any && !clear &&
-        (grant_index == AntennaWidth'(unsigned'(a)));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      burst_valid_q <= 1'b0;
-      burst_antenna_q <= '0;
-      burst_addr_q <= '0;
-      burst_len_q <= '0;
-      last_grant_q <= '0;
-    end else if (clear) begin
-      burst_valid_q <= 1'b0;
-    end else if (burst_free) begin
-      burst_valid_q <= grant_any;
-      if (grant_any) begin
-        burst_antenna_q <= grant_index;
-        burst_addr_q <= {cursor_q[grant_index], 5'b0};
-        burst_len_q <= LenWidth'(burst_beats[grant_index]) - 1'b1;
-        last_grant_q <= grant_index;
-      end
-    end
-  end
-
-  assign burst_valid_o = burst_valid_q;
-  assign burst_antenna_o = burst_antenna_q;
-  assign burst_addr_o = burst_addr_q;
-  assign burst_len_o = burst_len_q;
-
-  // read buffers; each buffer's output register holds its lane's head beat
+  // bursts and read buffers, one lane per antenna
   logic [MaxAntennas-1:0] lane_valid;
   logic [MaxAntennas-1:0] lane_pop;
   logic [MaxAntennas-1:0][BeatBits-1:0] lane_beat;
-  logic [MaxAntennas-1:0] head_valid_q;
-  logic [MaxAntennas-1:0] buffer_write;
-  logic [MaxAntennas-1:0][BufferCountWidth-1:0] stored_q;
-  logic [MaxAntennas-1:0][BufferPointerWidth-1:0] write_pointer_q;
-  logic [MaxAntennas-1:0][BufferPointerWidth-1:0] read_pointer_q;
-  logic [MaxAntennas-1:0][BeatBits-1:0] buffer_rdata;
+  logic lanes_idle;
 
-  for (genvar a = 0; a < MaxAntennas; a++) begin : g_buffer_control
-    if (a < NumAntennas) begin : g_built
-      assign buffer_write[a] = beat_valid_i && !clear &&
-          (beat_antenna_i == AntennaWidth'(unsigned'(a)));
-      assign buffer_read[a] = (stored_q[a] != '0) && !clear && (!head_valid_q[a] || lane_pop[a]);
-    end else begin : g_absent
-      assign buffer_write[a] = 1'b0;
-      assign buffer_read[a]  = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_pointer_q <= '0;
-      read_pointer_q <= '0;
-      stored_q <= '0;
-      head_valid_q <= '0;
-    end else if (clear) begin
-      write_pointer_q <= '0;
-      read_pointer_q <= '0;
-      stored_q <= '0;
-      head_valid_q <= '0;
-    end else begin
-      for (int unsigned a = 0; a < MaxAntennas; a++) begin
-        if (buffer_write[a]) begin
-          write_pointer_q[a] <= write_pointer_q[a] + 1'b1;
-        end
-        if (buffer_read[a]) begin
-          read_pointer_q[a] <= read_pointer_q[a] + 1'b1;
-        end
-        stored_q[a] <= stored_q[a] + BufferCountWidth'(buffer_write[a])
-            - BufferCountWidth'(buffer_read[a]);
-        if (buffer_read[a]) begin
-          head_valid_q[a] <= 1'b1;
-        end else if (lane_pop[a]) begin
-          head_valid_q[a] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  for (genvar a = 0; a < MaxAntennas; a++) begin : g_buffer
-    if (a < NumAntennas) begin : g_built
-      ckd_ram_1r1w #(
-          .Words(BufferBeats),
-          .Width(BeatBits)
-      ) u_buffer (
-          .clk_i    (clk_i),
-          .wr_en_i  (buffer_write[a]),
-          .wr_addr_i(write_pointer_q[a]),
-          .wr_data_i(beat_data_i),
-          .rd_en_i  (buffer_read[a]),
-          .rd_addr_i(read_pointer_q[a]),
-          .rd_data_o(buffer_rdata[a])
-      );
-    end else begin : g_absent
-      assign buffer_rdata[a] = '0;
-    end
-    assign lane_valid[a] = head_valid_q[a];
-    assign lane_beat[a]  = buffer_rdata[a];
-  end
+  ckd_dma_lanes #(
+      .Lanes(MaxAntennas),
+      .BuiltLanes(NumAntennas),
+      .AddrWidth(AddrWidth),
+      .BufferBeats(BufferBeats),
+      .BurstBeats(BurstBeats),
+      .SpanDepth(SpanDepth),
+      .SpanWidth(SpanWidth)
+  ) u_lanes (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .head_clear_i (clear),
+      .span_valid_i (span_push),
+      .span_ready_o (span_ready),
+      .span_beat_i  (span_beat),
+      .span_beats_i (span_beats),
+      .burst_valid_o(burst_valid_o),
+      .burst_ready_i(burst_ready_i),
+      .burst_lane_o (burst_antenna_o),
+      .burst_addr_o (burst_addr_o),
+      .burst_len_o  (burst_len_o),
+      .beat_valid_i (beat_valid_i),
+      .beat_lane_i  (beat_antenna_i),
+      .beat_data_i  (beat_data_i),
+      .head_valid_o (lane_valid),
+      .head_pop_i   (lane_pop),
+      .head_data_o  (lane_beat),
+      .issue_idle_o (lanes_idle)
+  );
 
   // realignment and output
   logic segment_valid;
@@ -610,8 +445,7 @@ module ckd_dma_gather
 
   // the entry held through an abort does not keep the drain waiting on its consumer
   assign idle_o = !a_valid_q && !b_valid_q && !c_valid_q && !d_valid_q && !e_valid_q &&
-      (segment_count == '0) && (span_count == '0) && (left_q == '0) && !burst_valid_q &&
-      (reserved_q == '0) && !(|head_valid_q) && (!out_valid_q || abort_i);
+      (segment_count == '0) && lanes_idle && !(|lane_valid) && (!out_valid_q || abort_i);
 
 `ifndef SYNTHESIS
   grid_held :
@@ -620,38 +454,6 @@ module ckd_dma_gather
       grid_o
   ))
   else $error("ckd_dma_gather: grid output changed while stalled");
-
-  burst_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-    burst_valid_o && !burst_ready_i |=> burst_valid_o &&
-        $stable(
-      {burst_antenna_o, burst_addr_o, burst_len_o}
-  ))
-  else $error("ckd_dma_gather: burst request changed while stalled");
-
-  burst_no_4k_crossing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    burst_valid_o |-> ({1'b0, burst_addr_o[11:0]} + (({5'b0, burst_len_o} + 13'd1) << 5)
-        <= 13'h1000))
-  else $error("ckd_dma_gather: burst crosses a 4 KB boundary");
-
-  for (genvar a = 0; a < MaxAntennas; a++) begin : g_checks
-    reserved_within_buffer :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reserved_q[a] <= BufferCountWidth'(BufferBeats))
-    else $error("ckd_dma_gather: antenna %0d reserved past its buffer", a);
-
-    stored_within_reserved :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) stored_q[a] <= reserved_q[a])
-    else $error("ckd_dma_gather: antenna %0d holds beats it never asked for", a);
-
-    beat_expected :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_valid_i && !clear && (beat_antenna_i == AntennaWidth'(unsigned'(a))) |->
-          (stored_q[a] < reserved_q[a]))
-    else $error("ckd_dma_gather: beat for antenna %0d without a reservation", a);
-
-  end
 
   command_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)

@@ -8,7 +8,7 @@ module ckd_dma_pack
     input logic rst_ni,
     input logic flush_i,
     input logic abort_i,
-    // only this unit's own job fields are read
+    // only the layer, stream and lane fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input job_t job_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,93 +29,85 @@ module ckd_dma_pack
 );
 
   localparam int unsigned NumLayers = Cfg.NumLayers;
-  localparam int unsigned FillWidth = $clog2(BeatBytes);
   localparam int unsigned OffsetWidth = $clog2(BeatBytes);
   localparam int unsigned StreamWidth = $clog2(MaxStreams);
 
   typedef logic [BeatBytes-1:0][7:0] beat_bytes_t;
+  typedef logic [OffsetWidth-1:0] offset_t;
 
   logic clear;
   assign clear = flush_i || abort_i;
 
-  // job constants: where each layer's bytes sit within its stream's share of a transfer
-  logic [MaxLayers-1:0] layer_on_q;
-  logic [MaxLayers-1:0][StreamWidth-1:0] layer_stream_q;
-  logic [MaxLayers-1:0][3:0] layer_qm_q;
-  logic [MaxLayers-1:0][OffsetWidth-1:0] layer_offset_q;
-  logic [MaxStreams-1:0][ByteCountWidth-1:0] stream_bytes_q;
-  logic [MaxStreams-1:0] stream_on_q;
-
-  logic [MaxLayers-1:0][OffsetWidth-1:0] layer_offset;
+  // Job constants. A transfer is placed in one vector ordered by stream, so the bytes
+  // of stream s start at stream_base[s], and within a stream the layers follow in order.
+  logic [MaxLayers-1:0] layer_on;
   logic [MaxStreams-1:0][ByteCountWidth-1:0] stream_bytes;
+  offset_t [MaxStreams-1:0] stream_base;
+  offset_t [MaxLayers-1:0] layer_offset;
 
   always_comb begin
-    stream_bytes = '0;
-    layer_offset = '0;
     for (int unsigned k = 0; k < MaxLayers; k++) begin
-      if (job_i.layer_enable[k] && (k < NumLayers)) begin
-        stream_bytes[job_i.layer[k].stream] = stream_bytes[job_i.layer[k].stream] +
-            ByteCountWidth'(job_i.layer[k].qm);
+      layer_on[k] = job_i.layer_enable[k] && (k < NumLayers);
+    end
+    stream_bytes = '0;
+    for (int unsigned s = 0; s < MaxStreams; s++) begin
+      for (int unsigned k = 0; k < MaxLayers; k++) begin
+        if (layer_on[k] && (job_i.layer[k].stream == StreamWidth'(s))) begin
+          stream_bytes[s] = stream_bytes[s] + ByteCountWidth'(job_i.layer[k].qm);
+        end
       end
+    end
+    stream_base = '0;
+    for (int unsigned s = 1; s < MaxStreams; s++) begin
+      stream_base[s] = stream_base[s-1] + offset_t'(stream_bytes[s-1]);
+    end
+    for (int unsigned k = 0; k < MaxLayers; k++) begin
+      layer_offset[k] = stream_base[job_i.layer[k].stream];
       for (int unsigned j = 0; j < k; j++) begin
-        if (job_i.layer_enable[j] && (j < NumLayers) &&
-            (job_i.layer[j].stream == job_i.layer[k].stream)) begin
-          layer_offset[k] = layer_offset[k] + OffsetWidth'(job_i.layer[j].qm);
+        if (layer_on[j] && (job_i.layer[j].stream == job_i.layer[k].stream)) begin
+          layer_offset[k] = layer_offset[k] + offset_t'(job_i.layer[j].qm);
         end
       end
     end
   end
 
+  logic [MaxLayers-1:0] layer_on_q;
+  logic [MaxLayers-1:0][3:0] layer_qm_q;
+  offset_t [MaxLayers-1:0] layer_offset_q;
+  logic [MaxStreams-1:0][ByteCountWidth-1:0] stream_bytes_q;
+  offset_t [MaxStreams-1:0] stream_base_q;
+  logic [MaxStreams-1:0] stream_on_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layer_on_q <= '0;
-      layer_stream_q <= '0;
       layer_qm_q <= '0;
       layer_offset_q <= '0;
       stream_bytes_q <= '0;
+      stream_base_q <= '0;
       stream_on_q <= '0;
     end else begin
+      layer_on_q <= layer_on;
       for (int unsigned k = 0; k < MaxLayers; k++) begin
-        layer_on_q[k] <= job_i.layer_enable[k] && (k < NumLayers);
-        layer_stream_q[k] <= job_i.layer[k].stream;
         layer_qm_q[k] <= job_i.layer[k].qm;
       end
       layer_offset_q <= layer_offset;
       stream_bytes_q <= stream_bytes;
+      stream_base_q <= stream_base;
       stream_on_q <= job_i.stream_enable;
     end
   end
 
-  // input register
-  logic p1_valid_q;
-  llr_t p1_q;
+  // place every layer's bytes into the transfer vector
   logic accept;
+  logic placed_valid_q;
+  logic placed_last_q;
+  logic placed_data_q;
+  beat_bytes_t placed_q;
+  beat_bytes_t placed;
 
   assign llr_ready_o = abort_i || (&(room_i | ~stream_on_q));
   assign accept = llr_valid_i && llr_ready_o && !clear;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-    end else if (clear) begin
-      p1_valid_q <= 1'b0;
-    end else begin
-      p1_valid_q <= accept;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      p1_q <= llr_i;
-    end
-  end
-
-  // place each layer's bytes at its offset within its stream
-  logic p2_valid_q;
-  logic p2_last_q;
-  beat_bytes_t [MaxStreams-1:0] p2_vector_q;
-  logic [MaxStreams-1:0][ByteCountWidth-1:0] p2_bytes_q;
-  beat_bytes_t [MaxStreams-1:0] placed;
 
   always_comb begin
     placed = '0;
@@ -123,65 +115,72 @@ module ckd_dma_pack
       beat_bytes_t layer_bytes;
       layer_bytes = '0;
       for (int unsigned b = 0; b < MaxQm; b++) begin
-        if (b < 32'(layer_qm_q[k])) begin
-          layer_bytes[b] = p1_q.llr[k][b];
+        if (layer_on_q[k] && (b < 32'(layer_qm_q[k]))) begin
+          layer_bytes[b] = llr_i.llr[k][b];
         end
       end
-      layer_bytes = layer_bytes << (8 * layer_offset_q[k]);
-      for (int unsigned s = 0; s < MaxStreams; s++) begin
-        if (layer_on_q[k] && (layer_stream_q[k] == StreamWidth'(s))) begin
-          placed[s] = placed[s] | layer_bytes;
-        end
-      end
+      placed = placed | (layer_bytes << (8 * layer_offset_q[k]));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p2_valid_q <= 1'b0;
-      p2_last_q  <= 1'b0;
-      p2_bytes_q <= '0;
+      placed_valid_q <= 1'b0;
+      placed_last_q  <= 1'b0;
+      placed_data_q  <= 1'b0;
     end else if (clear) begin
-      p2_valid_q <= 1'b0;
-      p2_last_q  <= 1'b0;
-      p2_bytes_q <= '0;
+      placed_valid_q <= 1'b0;
+      placed_last_q  <= 1'b0;
+      placed_data_q  <= 1'b0;
     end else begin
-      p2_valid_q <= p1_valid_q;
-      if (p1_valid_q) begin
-        p2_last_q <= p1_q.last_of_job;
-        for (int unsigned s = 0; s < MaxStreams; s++) begin
-          p2_bytes_q[s] <= (p1_q.data && stream_on_q[s]) ? stream_bytes_q[s] : '0;
-        end
+      placed_valid_q <= accept;
+      if (accept) begin
+        placed_last_q <= llr_i.last_of_job;
+        placed_data_q <= llr_i.data;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (p1_valid_q) begin
-      p2_vector_q <= placed;
+    if (accept) begin
+      placed_q <= placed;
     end
   end
 
-  // append to each stream's partial beat
-  logic [MaxStreams-1:0][FillWidth-1:0] fill_q;
+  // Append to each stream's partial beat. The vector is rotated so that the stream's
+  // bytes start at its fill level, and the bytes that wrap past the beat end start the
+  // next partial beat.
+  logic [MaxStreams-1:0][OffsetWidth-1:0] fill_q;
   beat_bytes_t [MaxStreams-1:0] partial_q;
   logic flush_pending_q;
   logic done_q;
-  logic [MaxStreams-1:0] emit_full;
+  logic [MaxStreams-1:0][ByteCountWidth-1:0] append_bytes;
   logic [MaxStreams-1:0][ByteCountWidth:0] total;
-  beat_bytes_t [MaxStreams-1:0] low_half;
-  beat_bytes_t [MaxStreams-1:0] high_half;
+  logic [MaxStreams-1:0] emit_full;
+  beat_bytes_t [MaxStreams-1:0] rotated;
+  beat_bytes_t [MaxStreams-1:0] merged;
+
+  // byte i of the result is byte i - amount of the value, modulo the beat
+  function automatic beat_bytes_t rotate_up(beat_bytes_t value, offset_t amount);
+    beat_bytes_t result;
+    result = value;
+    for (int unsigned level = 0; level < OffsetWidth; level++) begin
+      if (amount[level]) begin
+        result = (result << (8 << level)) | (result >> (BeatBits - (8 << level)));
+      end
+    end
+    return result;
+  endfunction
 
   always_comb begin
     for (int unsigned s = 0; s < MaxStreams; s++) begin
-      logic [2*BeatBits-1:0] shifted;
-      shifted = {{BeatBits{1'b0}}, p2_vector_q[s]} << {fill_q[s], 3'b0};
+      append_bytes[s] = (placed_data_q && stream_on_q[s]) ? stream_bytes_q[s] : '0;
+      rotated[s] = rotate_up(placed_q, fill_q[s] - stream_base_q[s]);
       for (int unsigned i = 0; i < BeatBytes; i++) begin
-        low_half[s][i]  = (i < 32'(fill_q[s])) ? partial_q[s][i] : shifted[8*i+:8];
-        high_half[s][i] = shifted[BeatBits+8*i+:8];
+        merged[s][i] = (i < 32'(fill_q[s])) ? partial_q[s][i] : rotated[s][i];
       end
-      total[s] = (ByteCountWidth + 1)'(fill_q[s]) + (ByteCountWidth + 1)'(p2_bytes_q[s]);
-      emit_full[s] = p2_valid_q && (total[s] >= (ByteCountWidth + 1)'(BeatBytes));
+      total[s] = (ByteCountWidth + 1)'(fill_q[s]) + (ByteCountWidth + 1)'(append_bytes[s]);
+      emit_full[s] = placed_valid_q && (total[s] >= (ByteCountWidth + 1)'(BeatBytes));
     end
   end
 
@@ -198,18 +197,18 @@ module ckd_dma_pack
       fill_q <= '0;
       flush_pending_q <= 1'b0;
       done_q <= 1'b1;
-    end else if (p2_valid_q) begin
+    end else if (placed_valid_q) begin
       for (int unsigned s = 0; s < MaxStreams; s++) begin
-        fill_q[s] <= FillWidth'(total[s]);
+        fill_q[s] <= OffsetWidth'(total[s]);
       end
-      flush_pending_q <= p2_last_q;
+      flush_pending_q <= placed_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (p2_valid_q && !flush_pending_q) begin
+    if (placed_valid_q && !flush_pending_q) begin
       for (int unsigned s = 0; s < MaxStreams; s++) begin
-        partial_q[s] <= emit_full[s] ? high_half[s] : low_half[s];
+        partial_q[s] <= emit_full[s] ? rotated[s] : merged[s];
       end
     end
   end
@@ -223,14 +222,14 @@ module ckd_dma_pack
         beat_bytes_o[s] = ByteCountWidth'(fill_q[s]);
       end else begin
         beat_valid_o[s] = emit_full[s];
-        beat_data_o[s]  = BeatBits'(low_half[s]);
+        beat_data_o[s]  = BeatBits'(merged[s]);
         beat_bytes_o[s] = ByteCountWidth'(BeatBytes);
       end
     end
   end
 
   assign done_o = done_q;
-  assign idle_o = !p1_valid_q && !p2_valid_q && !flush_pending_q && (fill_q == '0);
+  assign idle_o = !placed_valid_q && !flush_pending_q && (fill_q == '0);
 
 `ifndef SYNTHESIS
   llr_held :
@@ -242,15 +241,15 @@ module ckd_dma_pack
 
   nothing_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-    (flush_pending_q || done_q) |-> !p1_valid_q && !p2_valid_q)
+    (flush_pending_q || done_q) |-> !placed_valid_q)
   else $error("ckd_dma_pack: llr data after the job's last transfer");
 
-  for (genvar s = 0; s < MaxStreams; s++) begin : g_checks
-    stream_share_fits :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stream_bytes_q[s] <= ByteCountWidth'(BeatBytes))
-    else $error("ckd_dma_pack: stream %0d takes more than a beat per transfer", s);
+  transfer_fits_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(stream_base_q[MaxStreams-1]) + 32'(stream_bytes_q[MaxStreams-1])) <= BeatBytes)
+  else $error("ckd_dma_pack: a transfer takes more than a beat");
 
+  for (genvar s = 0; s < MaxStreams; s++) begin : g_checks
     beat_needs_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni) accept && stream_on_q[s] |-> room_i[s])
     else $error("ckd_dma_pack: stream %0d accepted without room", s);

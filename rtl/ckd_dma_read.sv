@@ -17,6 +17,7 @@ module ckd_dma_read
     output logic      desc_req_ready_o,
     input  desc_req_t desc_req_i,
 
+    // descriptor beats are never stalled, ckd_cmd takes one every cycle
     output logic       desc_beat_valid_o,
     input  logic       desc_beat_ready_i,
     output desc_beat_t desc_beat_o,
@@ -59,7 +60,6 @@ module ckd_dma_read
 );
 
   localparam logic [LenWidth-1:0] DescLen = LenWidth'(DescBeats - 1);
-  localparam int unsigned DescCountWidth = $clog2(DescBeats + 1);
 
   // address channel
   logic ar_valid_q;
@@ -83,12 +83,6 @@ module ckd_dma_read
   logic [ReadCountWidth-1:0] seq_outstanding_q;
   logic seq_pop;
 
-  // descriptor beat buffer
-  logic desc_push;
-  logic desc_push_ready;
-  desc_beat_t desc_push_beat;
-  logic [DescCountWidth-1:0] desc_buffered;
-
   // response stage
   logic r_valid_q;
   logic [IdWidth-1:0] r_id_q;
@@ -106,10 +100,9 @@ module ckd_dma_read
 
   assign ar_free = !ar_valid_q || ar_ready_i;
 
-  // one descriptor in flight, taken only when its eight beats fit
+  // one descriptor in flight
   assign read_room = (outstanding_o < ReadCountWidth'(Cfg.MaxReads));
-  assign desc_req_ready_o = ar_free && !abort_i && read_room && !desc_outstanding_q &&
-      (desc_buffered == '0);
+  assign desc_req_ready_o = ar_free && !abort_i && read_room && !desc_outstanding_q;
   assign desc_take = desc_req_valid_i && desc_req_ready_o;
   // grid and sequence bursts take turns when both wait
   assign seq_burst_ready_o = ar_free && !abort_i && read_room && !desc_take &&
@@ -237,25 +230,9 @@ module ckd_dma_read
   assign beat_data_o = r_data_q;
   assign seq_beat_valid_o = r_is_seq && !abort_i;
 
-  // descriptor beats
-  assign desc_push = r_is_desc;
-  assign desc_push_beat = '{data: r_data_q, last: r_last_q, error: (r_resp_q != RespOkay)};
-
-  ckd_fifo #(
-      .T(desc_beat_t),
-      .Depth(DescBeats)
-  ) u_desc_beats (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (desc_push),
-      .in_ready_o (desc_push_ready),
-      .in_i       (desc_push_beat),
-      .out_valid_o(desc_beat_valid_o),
-      .out_ready_i(desc_beat_ready_i),
-      .out_o      (desc_beat_o),
-      .count_o    (desc_buffered)
-  );
+  // descriptor beats straight from the response register
+  assign desc_beat_valid_o = r_is_desc;
+  assign desc_beat_o = '{data: r_data_q, last: r_last_q, error: (r_resp_q != RespOkay)};
 
   // status pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -270,7 +247,7 @@ module ckd_dma_read
 
   assign read_error_o = read_error_q;
   assign unexpected_o = unexpected_q;
-  assign idle_o = !ar_valid_q && (outstanding_o == '0) && !r_valid_q && (desc_buffered == '0);
+  assign idle_o = !ar_valid_q && (outstanding_o == '0) && !r_valid_q;
 
 `ifndef SYNTHESIS
   // bursts accepted per id, retired at the response register by their last beat; the
@@ -328,9 +305,9 @@ module ckd_dma_read
     outstanding_o <= ReadCountWidth'(Cfg.MaxReads))
   else $error("ckd_dma_read: too many reads outstanding");
 
-  desc_beats_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_push |-> desc_push_ready)
-  else $error("ckd_dma_read: descriptor beat without room");
+  desc_beat_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_beat_valid_o |-> desc_beat_ready_i)
+  else $error("ckd_dma_read: descriptor beat stalled");
 
   desc_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,18 +40,15 @@ module ckd_dma_seq
     output logic idle_o
 );
 
-  localparam int unsigned BeatAddrWidth = AddrWidth - 5;
   localparam int unsigned NumberWidth = 3;
   localparam int unsigned OffsetWidth = 32 + NumberWidth;
   localparam int unsigned ValueWidth = 11;
   localparam int unsigned SpanWidth = 8;
   localparam int unsigned WordWidth = 3;
   localparam int unsigned WordsPerBeat = BeatBits / 32;
-  localparam int unsigned BurstWidth = $clog2(BurstBeats);
-  localparam int unsigned BufferPointerWidth = $clog2(BufferBeats);
-  localparam int unsigned BufferCountWidth = $clog2(BufferBeats + 1);
   localparam int unsigned CmdDepth = 2;
-  localparam int unsigned SpanDepth = 8;
+  localparam int unsigned SpanDepth = 2;
+  localparam int unsigned InfoDepth = 8;
 
   typedef logic [AddrWidth-1:0] address_t;
   typedef logic [SpanWidth-1:0] span_count_t;
@@ -199,87 +196,65 @@ module ckd_dma_seq
   logic [WordWidth-1:0] b_word_offset;
   span_count_t b_beats;
   logic info_push_ready;
+  logic lane_ready;
   span_info_t info_in;
 
   assign b_word_offset = b_start_q[4:2];
   assign b_beats = SpanWidth'((ValueWidth'(b_word_offset) + values_q +
                                ValueWidth'(WordsPerBeat - 1)) >> 3);
   assign info_in = '{word_offset: b_word_offset, beats: b_beats};
+  assign span_load = b_valid_q && lane_ready && info_push_ready && !clear;
 
-  // bursts up to the next burst boundary, each only with room for all of its beats
-  logic [BeatAddrWidth-1:0] cursor_q;
-  span_count_t left_q;
-  logic [BufferCountWidth-1:0] reserved_q;
-  logic [BurstWidth:0] to_boundary;
-  logic [BurstWidth:0] burst_beats;
-  logic eligible;
-  logic grant;
-  logic buffer_read;
-  logic burst_valid_q;
-  address_t burst_addr_q;
-  logic [LenWidth-1:0] burst_len_q;
-  logic burst_free;
+  // bursts and the read buffer, whose output register is the head beat
+  logic [BeatBits-1:0] head;
+  logic head_valid;
+  logic head_take;
+  logic lane_idle;
+  // one lane only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic lane_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign span_load = b_valid_q && (left_q == '0) && info_push_ready && !clear;
-  assign to_boundary = (BurstWidth + 1)'(BurstBeats) - (BurstWidth + 1)'(cursor_q[BurstWidth-1:0]);
-  assign burst_beats = (SpanWidth'(to_boundary) < left_q) ? to_boundary : (BurstWidth + 1)'(left_q);
-  assign eligible = (left_q != '0) &&
-      ((BufferCountWidth + 1)'(reserved_q) + (BufferCountWidth + 1)'(burst_beats) <=
-       (BufferCountWidth + 1)'(BufferBeats));
-  assign burst_free = !burst_valid_q || burst_ready_i;
-  assign grant = burst_free && eligible && !clear;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cursor_q <= '0;
-      left_q <= '0;
-      reserved_q <= '0;
-    end else if (clear) begin
-      cursor_q <= '0;
-      left_q <= '0;
-      reserved_q <= '0;
-    end else begin
-      if (span_load) begin
-        cursor_q <= b_start_q[AddrWidth-1:5];
-        left_q   <= b_beats;
-      end else if (grant) begin
-        cursor_q <= {cursor_q[BeatAddrWidth-1:BurstWidth] + 1'b1, BurstWidth'(0)};
-        left_q   <= left_q - SpanWidth'(burst_beats);
-      end
-      reserved_q <= reserved_q + (grant ? BufferCountWidth'(burst_beats) : '0) -
-          BufferCountWidth'(buffer_read);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      burst_valid_q <= 1'b0;
-      burst_addr_q  <= '0;
-      burst_len_q   <= '0;
-    end else if (clear) begin
-      burst_valid_q <= 1'b0;
-    end else if (burst_free) begin
-      burst_valid_q <= grant;
-      if (grant) begin
-        burst_addr_q <= {cursor_q, 5'b0};
-        burst_len_q  <= LenWidth'(burst_beats) - 1'b1;
-      end
-    end
-  end
-
-  assign burst_valid_o = burst_valid_q;
-  assign burst_addr_o  = burst_addr_q;
-  assign burst_len_o   = burst_len_q;
+  ckd_dma_lanes #(
+      .Lanes(1),
+      .AddrWidth(AddrWidth),
+      .BufferBeats(BufferBeats),
+      .BurstBeats(BurstBeats),
+      .SpanDepth(SpanDepth),
+      .SpanWidth(SpanWidth)
+  ) u_lane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      // the head stays offered through an abort; only the flush drops it
+      .head_clear_i (flush_i),
+      .span_valid_i (span_load),
+      .span_ready_o (lane_ready),
+      .span_beat_i  (b_start_q[AddrWidth-1:5]),
+      .span_beats_i (b_beats),
+      .burst_valid_o(burst_valid_o),
+      .burst_ready_i(burst_ready_i),
+      .burst_lane_o (lane_index),
+      .burst_addr_o (burst_addr_o),
+      .burst_len_o  (burst_len_o),
+      .beat_valid_i (beat_valid_i),
+      .beat_lane_i  (1'b0),
+      .beat_data_i  (beat_data_i),
+      .head_valid_o (head_valid),
+      .head_pop_i   (head_take),
+      .head_data_o  (head),
+      .issue_idle_o (lane_idle)
+  );
 
   // spans in flight, retired by the realignment
   logic info_valid;
   span_info_t info;
   logic info_pop;
-  logic [$clog2(SpanDepth+1)-1:0] info_count;
+  logic [$clog2(InfoDepth+1)-1:0] info_count;
 
   ckd_fifo #(
       .T(span_info_t),
-      .Depth(SpanDepth)
+      .Depth(InfoDepth)
   ) u_spans (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -292,64 +267,6 @@ module ckd_dma_seq
       .out_o      (info),
       .count_o    (info_count)
   );
-
-  // read buffer; its output register is the head beat
-  logic buffer_write;
-  logic [BufferCountWidth-1:0] stored_q;
-  logic [BufferPointerWidth-1:0] write_pointer_q;
-  logic [BufferPointerWidth-1:0] read_pointer_q;
-  logic [BeatBits-1:0] head;
-  logic head_valid_q;
-  logic head_take;
-
-  assign buffer_write = beat_valid_i && !clear;
-  assign buffer_read  = (stored_q != '0) && !clear && (!head_valid_q || head_take);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_pointer_q <= '0;
-      read_pointer_q <= '0;
-      stored_q <= '0;
-    end else if (clear) begin
-      write_pointer_q <= '0;
-      read_pointer_q <= '0;
-      stored_q <= '0;
-    end else begin
-      if (buffer_write) begin
-        write_pointer_q <= write_pointer_q + 1'b1;
-      end
-      if (buffer_read) begin
-        read_pointer_q <= read_pointer_q + 1'b1;
-      end
-      stored_q <= stored_q + BufferCountWidth'(buffer_write) - BufferCountWidth'(buffer_read);
-    end
-  end
-
-  ckd_ram_1r1w #(
-      .Words(BufferBeats),
-      .Width(BeatBits)
-  ) u_buffer (
-      .clk_i    (clk_i),
-      .wr_en_i  (buffer_write),
-      .wr_addr_i(write_pointer_q),
-      .wr_data_i(beat_data_i),
-      .rd_en_i  (buffer_read),
-      .rd_addr_i(read_pointer_q),
-      .rd_data_o(head)
-  );
-
-  // the head stays offered through an abort; only the flush drops it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (flush_i) begin
-      head_valid_q <= 1'b0;
-    end else if (buffer_read) begin
-      head_valid_q <= 1'b1;
-    end else if (head_take) begin
-      head_valid_q <= 1'b0;
-    end
-  end
 
   // realignment: fill beat i holds values 8i to 8i+7 of the symbol
   logic carry_valid_q;
@@ -364,7 +281,7 @@ module ckd_dma_seq
   logic [2*BeatBits-1:0] pair_beats;
 
   assign aligned = (info.word_offset == '0);
-  assign absorb = info_valid && !aligned && !carry_valid_q && head_valid_q && !abort_i;
+  assign absorb = info_valid && !aligned && !carry_valid_q && head_valid && !abort_i;
   assign from_carry = info_valid && !aligned && carry_valid_q && (taken_q == info.beats);
   assign upper = from_carry ? '0 : head;
   assign pair_beats = {upper, carry_q};
@@ -374,9 +291,9 @@ module ckd_dma_seq
     fill_o.data  = head;
     if (info_valid) begin
       if (aligned) begin
-        fill_valid_o = head_valid_q;
+        fill_valid_o = head_valid;
       end else if (carry_valid_q) begin
-        fill_valid_o = from_carry || head_valid_q;
+        fill_valid_o = from_carry || head_valid;
         fill_o.data  = pair_beats[{1'b0, info.word_offset, 5'b0}+:BeatBits];
       end
     end
@@ -419,8 +336,8 @@ module ckd_dma_seq
   end
 
   // an abort drops the issue side at once and leaves the realignment to the flush
-  assign idle_o = !a_valid_q && !b_valid_q && (cmd_count == '0) && (left_q == '0) &&
-      !burst_valid_q && (reserved_q == '0) && (abort_i || ((info_count == '0) && !head_valid_q));
+  assign idle_o = !a_valid_q && !b_valid_q && (cmd_count == '0) && lane_idle &&
+      (abort_i || ((info_count == '0) && !head_valid));
 
 `ifndef SYNTHESIS
   fill_held :
@@ -429,33 +346,6 @@ module ckd_dma_seq
       fill_o
   ))
   else $error("ckd_dma_seq: fill beat changed while stalled");
-
-  burst_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-    burst_valid_o && !burst_ready_i |=> burst_valid_o && $stable(
-      {burst_addr_o, burst_len_o}
-  ))
-  else $error("ckd_dma_seq: burst request changed while stalled");
-
-  burst_no_4k_crossing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    burst_valid_o |-> ({1'b0, burst_addr_o[11:0]} + (({5'b0, burst_len_o} + 13'd1) << 5)
-        <= 13'h1000))
-  else $error("ckd_dma_seq: burst crosses a 4 KB boundary");
-
-  reserved_within_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reserved_q <= BufferCountWidth'(BufferBeats))
-  else $error("ckd_dma_seq: reserved past the buffer");
-
-  stored_within_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stored_q <= reserved_q)
-  else $error("ckd_dma_seq: buffer holds beats it never asked for");
-
-  beat_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_valid_i && !clear |-> (stored_q < reserved_q))
-  else $error("ckd_dma_seq: sequence beat without a reservation");
 
   beats_within_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -26,6 +26,7 @@ module ckd_dma_write
     input  logic                                      pack_done_i,
     output logic [MaxStreams-1:0]                     room_o,
 
+    // the record is read in place, so it is taken only once its last W beat is sent
     input  logic        record_valid_i,
     output logic        record_ready_o,
     input  record_req_t record_i,
@@ -60,8 +61,6 @@ module ckd_dma_write
   localparam int unsigned StreamWidth = $clog2(MaxStreams);
   localparam int unsigned EntryWidth = BeatBits + ByteCountWidth;
   localparam int unsigned PackBeats = 4;
-  localparam int unsigned OutDepth = 3;
-  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned CreditWidth = $clog2(Cfg.MaxWrites * BurstBeats + 1);
 
   typedef logic [PointerWidth-1:0] pointer_t;
@@ -71,12 +70,6 @@ module ckd_dma_write
     logic [StreamWidth-1:0] stream;
     logic [BurstWidth-1:0] len;
   } burst_t;
-
-  typedef struct packed {
-    logic [BeatBits-1:0] data;
-    logic [BeatBytes-1:0] strb;
-    logic last;
-  } w_beat_t;
 
   // stream buffers
   pointer_t [MaxStreams-1:0] write_pointer_q;
@@ -132,10 +125,7 @@ module ckd_dma_write
   logic [AddrWidth-1:0] aw_addr_q;
   logic [LenWidth-1:0] aw_len_q;
   logic aw_free;
-  logic record_valid_q;
   logic record_issued_q;
-  record_req_t record_q;
-  logic record_take;
   logic record_issue;
   logic stream_issue;
   logic [StreamWidth-1:0] stream_index;
@@ -163,9 +153,9 @@ module ckd_dma_write
     end
   end
 
-  // the record goes first; an accepted record is written even during an abort
-  assign record_issue = aw_free && burst_push_ready && response_push_ready &&
-      record_valid_q && !record_issued_q;
+  // the record goes first; a record whose burst is issued is written even during an abort
+  assign record_issue = aw_free && burst_push_ready && response_push_ready && !abort_i &&
+      record_valid_i && !record_issued_q;
   assign stream_issue = aw_free && burst_push_ready && response_push_ready && !abort_i &&
       !record_issue && stream_any;
   assign burst_push = record_issue || stream_issue;
@@ -185,7 +175,7 @@ module ckd_dma_write
       last_stream_q <= '0;
     end else if (burst_push) begin
       aw_valid_q <= 1'b1;
-      aw_addr_q  <= record_issue ? record_q.addr[AddrWidth-1:0] : {cursor[stream_index], 5'b0};
+      aw_addr_q  <= record_issue ? record_i.addr[AddrWidth-1:0] : {cursor[stream_index], 5'b0};
       aw_len_q   <= LenWidth'(burst_in.len);
       if (stream_issue) begin
         last_stream_q <= stream_index;
@@ -237,21 +227,20 @@ module ckd_dma_write
     end
   end
 
-  // bursts awaiting their w beats
+  // Bursts awaiting their W beats. The W beat is driven from the output register of its
+  // stream buffer, or from the record port, so the next beat is read only when the
+  // present one is taken.
   logic [WriteCountWidth-1:0] burst_count;
   logic burst_valid;
   burst_t burst_out;
   logic burst_pop;
   logic [BurstWidth-1:0] fetch_index_q;
-  logic fetch_pending_q;
-  logic fetch_record_q;
-  logic [StreamWidth-1:0] fetch_stream_q;
-  logic fetch_last_q;
-  logic [BeatBits-1:0] record_beat_q;
-  logic [OutCountWidth-1:0] out_count;
-  logic out_push_ready;
-  w_beat_t out_in;
-  w_beat_t out_beat;
+  logic w_valid_q;
+  logic w_record_q;
+  logic [StreamWidth-1:0] w_stream_q;
+  logic w_last_q;
+  logic w_record_beat_q;
+  logic [ByteCountWidth-1:0] w_bytes;
 
   ckd_fifo #(
       .T(burst_t),
@@ -271,9 +260,7 @@ module ckd_dma_write
 
   assign fetch_record = burst_out.record;
   assign fetch_stream = burst_out.stream;
-  assign w_fetch = burst_valid &&
-      ((OutCountWidth + 1)'(out_count) + (OutCountWidth + 1)'(fetch_pending_q) <
-       (OutCountWidth + 1)'(OutDepth));
+  assign w_fetch = burst_valid && (!w_valid_q || w_ready_i);
   assign burst_pop = w_fetch && (fetch_index_q == burst_out.len);
 
   for (genvar s = 0; s < MaxStreams; s++) begin : g_read
@@ -284,82 +271,48 @@ module ckd_dma_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_index_q <= '0;
-      fetch_pending_q <= 1'b0;
-      fetch_record_q <= 1'b0;
-      fetch_stream_q <= '0;
-      fetch_last_q <= 1'b0;
+      w_valid_q <= 1'b0;
+      w_record_q <= 1'b0;
+      w_stream_q <= '0;
+      w_last_q <= 1'b0;
+      w_record_beat_q <= 1'b0;
     end else begin
-      fetch_pending_q <= w_fetch;
       if (w_fetch) begin
-        fetch_index_q  <= burst_pop ? '0 : fetch_index_q + 1'b1;
-        fetch_record_q <= fetch_record;
-        fetch_stream_q <= fetch_stream;
-        fetch_last_q   <= burst_pop;
+        fetch_index_q <= burst_pop ? '0 : fetch_index_q + 1'b1;
+        w_valid_q <= 1'b1;
+        w_record_q <= fetch_record;
+        w_stream_q <= fetch_stream;
+        w_last_q <= burst_pop;
+        w_record_beat_q <= fetch_index_q[0];
+      end else if (w_ready_i) begin
+        w_valid_q <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (w_fetch && fetch_record) begin
-      record_beat_q <= record_q.data[{fetch_index_q[0], 8'b0}+:BeatBits];
-    end
-  end
+  assign w_bytes = w_record_q ? ByteCountWidth'(BeatBytes) :
+      buffer_rdata[w_stream_q][BeatBits+:ByteCountWidth];
+  assign w_valid_o = w_valid_q;
+  assign w_data_o = w_record_q ? record_i.data[{w_record_beat_q, 8'b0}+:BeatBits] :
+      buffer_rdata[w_stream_q][BeatBits-1:0];
+  assign w_last_o = w_last_q;
 
   always_comb begin
-    logic [ByteCountWidth-1:0] bytes;
-    bytes = fetch_record_q ? ByteCountWidth'(BeatBytes) :
-        buffer_rdata[fetch_stream_q][BeatBits+:ByteCountWidth];
-    out_in.data = fetch_record_q ? record_beat_q : buffer_rdata[fetch_stream_q][BeatBits-1:0];
     for (int unsigned i = 0; i < BeatBytes; i++) begin
-      out_in.strb[i] = (i < 32'(bytes));
+      w_strb_o[i] = (i < 32'(w_bytes));
     end
-    out_in.last = fetch_last_q;
   end
 
-  ckd_fifo #(
-      .T(w_beat_t),
-      .Depth(OutDepth)
-  ) u_w_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fetch_pending_q),
-      .in_ready_o (out_push_ready),
-      .in_i       (out_in),
-      .out_valid_o(w_valid_o),
-      .out_ready_i(w_ready_i),
-      .out_o      (out_beat),
-      .count_o    (out_count)
-  );
-
-  assign w_data_o = out_beat.data;
-  assign w_strb_o = out_beat.strb;
-  assign w_last_o = out_beat.last;
-
-  // record buffer
-  assign record_ready_o = !record_valid_q && !abort_i;
-  assign record_take = record_valid_i && record_ready_o;
+  // record port
+  assign record_ready_o = w_valid_q && w_ready_i && w_record_q && w_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_valid_q  <= 1'b0;
       record_issued_q <= 1'b0;
-    end else if (record_take) begin
-      record_valid_q  <= 1'b1;
+    end else if (record_ready_o) begin
       record_issued_q <= 1'b0;
-    end else begin
-      if (record_issue) begin
-        record_issued_q <= 1'b1;
-      end
-      if (w_fetch && fetch_record && (fetch_index_q == BurstWidth'(RecordBeats - 1))) begin
-        record_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (record_take) begin
-      record_q <= record_i;
+    end else if (record_issue) begin
+      record_issued_q <= 1'b1;
     end
   end
 
@@ -456,8 +409,8 @@ module ckd_dma_write
   assign record_error_o = record_error_q;
   assign unexpected_o = unexpected_q;
 
-  assign idle_o = !aw_valid_q && (response_count == '0) && (burst_count == '0) &&
-      !fetch_pending_q && !w_valid_o && !record_valid_q && (stored == '0) && !b_valid_q;
+  assign idle_o = !aw_valid_q && (response_count == '0) && (burst_count == '0) && !w_valid_q &&
+      !record_issued_q && (stored == '0) && !b_valid_q;
 
 `ifndef SYNTHESIS
   // bursts accepted on the address channel, retired at the response register; the design's
@@ -570,10 +523,6 @@ module ckd_dma_write
     outstanding_o <= WriteCountWidth'(Cfg.MaxWrites))
   else $error("ckd_dma_write: too many writes outstanding");
 
-  out_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_pending_q |-> out_push_ready)
-  else $error("ckd_dma_write: w queue overflow");
-
   flush_when_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_i |-> (llr_outstanding_q == '0) && (stored == '0))
@@ -585,6 +534,10 @@ module ckd_dma_write
       record_i
   ))
   else $error("ckd_dma_write: record changed while stalled");
+
+  record_issued_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_issued_q |-> record_valid_i)
+  else $error("ckd_dma_write: record withdrawn after its burst was issued");
 `endif
 
 endmodule

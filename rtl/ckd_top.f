@@ -7,6 +7,7 @@ ckd_cmd_ring.sv
 ckd_cmd_seq.sv
 ckd_cmd.sv
 ckd_dma_read.sv
+ckd_dma_lanes.sv
 ckd_dma_gather.sv
 ckd_dma_seq.sv
 ckd_dma_pack.sv

@@ -207,6 +207,9 @@ module fv_dma_read
       grid_beat_delivered :
       assert (!(r_valid_q && (r_id_q == 2'(ReadIdGrid)) && !stray && !abort_i) || beat_valid);
 
+      desc_beat_delivered :
+      assert (!(r_valid_q && (r_id_q == 2'(ReadIdDesc)) && !stray) || desc_beat_valid);
+
       seq_beat_delivered :
       assert (!(r_valid_q && (r_id_q == 2'(ReadIdSeq)) && !stray && !abort_i) || seq_beat_valid);
 

@@ -643,7 +643,8 @@ module tb_dma;
                  ));
         end
       end
-      desc_beat_ready <= chance(consumer_ready_rate);
+      // ckd_cmd takes a descriptor beat in every cycle
+      desc_beat_ready <= 1'b1;
 
       if (axi_req.w_valid && axi_rsp.w_ready) begin
         // the first bursts of a stream are shorter, so the rate is taken after them
