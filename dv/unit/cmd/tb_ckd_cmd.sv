@@ -461,6 +461,9 @@ module tb_ckd_cmd;
   logic [63:0] record_address;
   bit record_fails = 0;
   int ready_percent = 70;
+  // a descriptor fetch of this address is held until the address is cleared
+  logic [63:0] hold_address = '1;
+  bit hold_seen = 0;
 
   bit job_running = 0;
   bit job_committing = 0;
@@ -561,6 +564,9 @@ module tb_ckd_cmd;
         read.address  = desc_req.addr;
         read.ready_at = cycle + 64'($urandom_range(3, 12));
         reads.push_back(read);
+        if (desc_req.addr == hold_address) begin
+          hold_seen = 1;
+        end
       end
       if (desc_beat_valid && desc_beat_ready) begin
         beat_index++;
@@ -570,7 +576,7 @@ module tb_ckd_cmd;
         end
       end
       if ((!desc_beat_valid || desc_beat_ready) && reads.size() != 0 &&
-          reads[0].ready_at <= cycle) begin
+          reads[0].ready_at <= cycle && reads[0].address != hold_address) begin
         logic [63:0] word;
         word = (reads[0].address >> 5) + 64'(beat_index);
         desc_beat_valid <= 1'b1;
@@ -1424,6 +1430,50 @@ module tb_ckd_cmd;
     check_gates_close();
   endtask
 
+  function automatic bit held_outstanding();
+    foreach (reads[k]) begin
+      if (reads[k].address == hold_address) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic test_abort_in_fetch();
+    desc_t desc;
+    logic [31:0] status;
+    $display("-- abort of a job whose own descriptor fetch is in flight");
+    reset_block();
+    wait_cycles(2);
+    configure(4, 4);
+    write_reg(RegSlotReady, 0);
+    desc = valid_desc(32'd1200, 0, 0, 0, 2, 0);
+    place(desc, 5);
+    expected.push_back(expect_of(desc, StatusOk));
+    hold_address = DringBase + 64'(dring_prod) * 256;
+    hold_seen = 0;
+    desc = valid_desc(32'd1201, 0, 0, 0, 2, 0);
+    place(desc, 5);
+    expected.push_back(expect_of(desc, StatusAborted));
+    desc = valid_desc(32'd1202, 0, 0, 0, 2, 0);
+    place(desc, 5);
+    expected.push_back(expect_of(desc, StatusOk));
+    flushes = 0;
+    submit();
+    while (!hold_seen) @(posedge clk);
+    wait_cycles(2);
+    `CHECK(held_outstanding(), "held fetch not outstanding")
+    write_reg(RegAbort, 32'(ring_of_tag[32'd1201]));
+    read_reg(RegStatus, status);
+    `CHECK(!status[StatusAbortMissBit] && !status[StatusAbortLateBit],
+           "abort of a job in its fetch flagged")
+    `CHECK(held_outstanding(), "fetch ended before the abort")
+    wait_cycles(20);
+    hold_address = '1;
+    drain_records(3);
+    `CHECK(flushes == 2, "job aborted in its fetch reached the datapath")
+    wait_idle();
+    check_gates_close();
+  endtask
+
   task automatic test_disable();
     desc_t desc;
     logic [31:0] value;
@@ -1644,6 +1694,7 @@ module tb_ckd_cmd;
     test_cring_full();
     test_invalid_in_order();
     test_abort();
+    test_abort_in_fetch();
     test_disable();
     test_disable_in_flight();
     test_fatal_descriptor();
