@@ -93,7 +93,7 @@ Units
        mode decode (DMRS position table, segment map), job and slot
        sequencing, abort, completion ring, interrupt, clock gates and
        enabled-cycle counters, FIR coefficient banks
-     - job queue 16 × 2,048 bits, coefficient banks
+     - job queue 16 × 2,048 bits, coefficient RAM 256 × 16 bits
    * - ckd_dma
      - the AXI4 manager for every client: descriptor, sequence and grid reads,
        gather of up to four antennas into RE positions, four LLR write
@@ -157,7 +157,10 @@ sequence themselves from the data. ckd_cmd commands only ckd_dma, ckd_dmrs and
 the clock gates. The decoded job is one struct that ckd_cmd broadcasts and
 holds while the job runs. Its fields copied from the descriptor are read
 straight from the descriptor register, which is held until the job completes,
-and only the fields that the decoder computes are stored a second time.
+and only the fields that the decoder computes are stored a second time. The
+FIR coefficients (``fir_coef``) are the exception: they are copied from the
+coefficient RAM after the job starts and are complete before the first gather
+command of the second estimation pass, the first one that uses them.
 
 .. list-table::
    :header-rows: 1
@@ -330,6 +333,9 @@ before that job has written it.
    * - job queue
      - ckd_cmd
      - 16 × 2,048 bits
+   * - coefficient RAM
+     - ckd_cmd
+     - 256 × 16 bits, one word per coefficient of 2 banks × 16 sets
    * - read buffers
      - ckd_dma
      - 4 antennas × 64 beats × 256 bits
@@ -363,6 +369,50 @@ before that job has written it.
    * - IDFT reorder buffer
      - ckd_tdec
      - 2 × 3,328 × 32 bits
+
+Command unit
+------------
+
+ckd_cmd fetches descriptors into a single-port queue RAM of one beat per word.
+Descriptor beats arrive from ckd_dma without backpressure, so a beat write wins
+the RAM port, and the sequencer reads the head descriptor on the cycles
+between beats. A job starts from its descriptor register, and its decoded
+fields are held in flops while it runs.
+
+The two FIR coefficient banks are a 256-word RAM (``ckd_ram_sp``, one
+fakeram7 macro) at ``{bank, set, tap}``, cleared in the 256 cycles after
+reset so that the banks read as zero. Register accesses use the RAM at once.
+A register read sets the RAM address from the AXI4-Lite address, so the word
+is out when the read is registered, and a coefficient write waits until the
+clear is done. While a job runs, its bank is locked against writes and
+copied, one coefficient per free RAM cycle, into a 1,792-bit register that
+is the job's ``fir_coef``. The copy takes 112 cycles. The gather commands of
+the second estimation pass wait for it, which delays only a job whose first
+pass is shorter.
+
+Memory access unit
+------------------
+
+ckd_dma keeps one AXI ID per read client. Descriptor beats leave from the
+read response register with no buffer. The grid gather and the sequence
+reader share one burst module, ``ckd_dma_lanes``, with one lane per antenna
+in the gather and one lane in the sequence reader. A lane queues spans of
+whole beats, cuts them into bursts that end on 16-beat boundaries, reserves
+room in its read buffer for a whole burst before the burst is issued, and
+offers the head beat from the buffer's output register. The gather's lanes
+take turns round robin. The gather keeps up to 16 segments (a symbol, or one
+chunk of a symbol pair) between its address stage and its output, which
+covers the 64-beat buffers at one RE position per cycle.
+
+The LLR packer places the bytes of every enabled layer of a transfer into one
+32-byte vector, ordered by stream and then by layer, since the layers of a
+transfer carry at most 32 bytes in total. Each stream rotates the vector so
+that its own bytes start at the stream's fill level, merges them into its
+partial beat, and passes a full beat to its write buffer. The write unit
+drives W from the output register of the stream buffer that holds the beat,
+and reads the next beat only when W takes the present one. The completion
+record is read in place from ckd_cmd, which holds it until ckd_dma takes it
+with the last W beat of the record.
 
 Transform decoder
 -----------------

@@ -747,6 +747,10 @@ Abort
 
 A write to ``ABORT`` names a descriptor ring index. A queued job with that
 index completes as ABORTED when it reaches the head, without reading the grid.
+A job is queued from the cycle in which ``DRING_CONS`` moves past its index,
+which is when its descriptor fetch is issued, so an abort can name a job whose
+descriptor is still being fetched. That fetch completes, and the descriptor
+joins the queue marked as aborted.
 The running job with that index, if it has not committed, stops: no further
 grid reads are issued, write bursts already issued are completed from the
 block's buffers, read data is discarded until every outstanding transaction has
@@ -839,14 +843,18 @@ Requests that meet
      - ABORTED record when it reaches the head, no grid read.
    * - Abort naming the same index twice
      - The second write finds the job already marked or gone; it sets ``ABORT_MISS`` if the job is no longer queued or running.
-   * - Abort in the cycle in which the fetch of that index is requested
+   * - Abort of an index that ``DRING_CONS`` has not yet moved past
      - The job is not queued yet, so ``ABORT_MISS`` is set and the job runs.
+   * - Abort naming a job whose own descriptor fetch is in flight
+     - The job is queued, so no status bit is set. The fetch completes, and
+       the job completes as ABORTED when it reaches the head, without reading
+       the grid, even if its descriptor is invalid.
    * - Abort naming an invalid job while its record is written
      - No effect, ``ABORT_LATE`` set.
    * - Abort naming the running job while it already drains
      - No effect; the job completes with the status of its first cause.
-   * - Abort while a descriptor fetch is in flight
-     - The fetch completes and its beats are delivered; the descriptor joins the queue.
+   * - Abort naming another job while a descriptor fetch is in flight
+     - The fetch completes and its descriptor joins the queue unmarked.
    * - Coefficient write to the bank of the running job
      - SLVERR, no effect, ``COEF_BUSY`` set.
    * - Coefficient write to the other bank, or with no job running

@@ -1439,6 +1439,7 @@ module tb_ckd_cmd;
 
   task automatic test_abort_in_fetch();
     desc_t desc;
+    error_e code;
     logic [31:0] status;
     $display("-- abort of a job whose own descriptor fetch is in flight");
     reset_block();
@@ -1450,7 +1451,8 @@ module tb_ckd_cmd;
     expected.push_back(expect_of(desc, StatusOk));
     hold_address = DringBase + 64'(dring_prod) * 256;
     hold_seen = 0;
-    desc = valid_desc(32'd1201, 0, 0, 0, 2, 0);
+    // an invalid descriptor, so the abort is seen to win over validation
+    desc = invalid_desc(32'd1201, 0, 1, code);
     place(desc, 5);
     expected.push_back(expect_of(desc, StatusAborted));
     desc = valid_desc(32'd1202, 0, 0, 0, 2, 0);
