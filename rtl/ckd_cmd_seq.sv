@@ -474,7 +474,6 @@ module ckd_cmd_seq
   end
 
   // completion record
-  record_req_t record_q;
   status_e status;
   record_t record;
 
@@ -512,15 +511,10 @@ module ckd_cmd_seq
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == SeqBuild) begin
-      record_q.addr <= record_addr_i;
-      record_q.data <= record;
-    end
-  end
-
   assign record_valid_o = (state_q == SeqRecord);
-  assign record_o = record_q;
+  // Every source of the record is a register that holds from the build to the record's
+  // response, and ckd_dma reads the record in place, so the record is not stored again.
+  assign record_o = '{addr: record_addr_i, data: record};
 
   // completion
   // an error response may come with record_done as well, and the error wins
