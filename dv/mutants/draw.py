@@ -16,8 +16,8 @@ ROOT = Path(__file__).resolve().parents[2]
 UNITS = {
     "cmd": (["ckd_cmd.sv", "ckd_cmd_regs.sv", "ckd_cmd_ring.sv", "ckd_cmd_seq.sv"], "dv/unit/cmd"),
     "decode": (["ckd_cmd_decode.sv", "ckd_cmd_positions.sv"], "dv/unit/decode"),
-    "dma": (["ckd_dma.sv", "ckd_dma_read.sv", "ckd_dma_gather.sv", "ckd_dma_pack.sv",
-             "ckd_dma_write.sv", "ckd_dma_seq.sv"], "dv/unit/dma"),
+    "dma": (["ckd_dma.sv", "ckd_dma_read.sv", "ckd_dma_lanes.sv", "ckd_dma_gather.sv",
+             "ckd_dma_pack.sv", "ckd_dma_write.sv", "ckd_dma_seq.sv"], "dv/unit/dma"),
     "dmrs": (["ckd_dmrs.sv", "ckd_dmrs_cinit.sv", "ckd_dmrs_gold.sv", "ckd_dmrs_jump.sv",
               "ckd_dmrs_seq.sv"], "dv/unit/dmrs"),
     "ls": (["ckd_ls.sv", "ckd_ls_despread.sv"], "dv/unit/ls"),
