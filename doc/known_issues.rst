@@ -109,11 +109,16 @@ Weaknesses
   ends its CFO sweep about 4 cycles per PRB (about 1,100 cycles at 273 PRBs)
   after the last channel transfer. Jobs of up to three positions are not
   delayed.
-* The FIR coefficient banks of ckd_cmd (3,584 bits) and the pilot window of
-  ckd_fint (3,584 bits) stay flops. The bank reaches ckd_fint as part of the
-  job struct, and the window is read in full every cycle.
-* Internal stream readies of ckd_dmrs and ckd_dma can be high while the block
-  is in reset. No port of the block accepts a transfer then.
+* The running job's FIR bank (1,792 bits) is copied from the coefficient RAM
+  of ckd_cmd into flops, and the pilot window of ckd_fint (3,584 bits) stays
+  flops. The bank reaches ckd_fint as part of the job struct, and the window
+  is read in full every cycle.
+* The second estimation pass of a job waits for the copy of its FIR bank,
+  which ends about 115 cycles after the job starts, so a job whose first
+  pass is shorter (a few PRBs with one or two positions) starts its second
+  pass later than before.
+* Internal stream readies of ckd_cmd, ckd_dmrs and ckd_dma can be high while
+  the block is in reset. No port of the block accepts a transfer then.
 * The ckd_dmrs jump proof checks offsets below 64 by bounded model checking
   to depth 84 and proves the table stage by stage; the engine at larger
   offsets is covered by simulation only. The ckd_dma write-once proof is

@@ -67,6 +67,13 @@ mutants.
 Assertions are on in every simulation, including the assertion in
 ``ckd_top`` that a valid stream never meets a gated consumer (DR-1).
 
+The ckd_cmd_decode bench runs its vectors on two builds: the shipped
+configuration, and one with MaxPrbs 100, whose vectors also break the MaxPrbs
+rule with PRB ranges that lie inside the carrier. The ckd_cmd bench aborts,
+among its other cases, a job whose own descriptor fetch it holds in flight,
+and checks that no status bit is set, that the job is recorded as ABORTED
+ahead of its validation error, and that it never reaches the datapath.
+
 The ckd_llr bench compares every LLR byte exactly with its own reference,
 which follows the LLR section of the numerics chapter. Its generator fails
 unless the checked REs include a zero gain, a gain below 2^11, the largest
@@ -342,9 +349,10 @@ PASS. A proof that times out or stops short of its depth fails.
      - with the jump proof
    * - ``dma`` read
      - one response per read burst and per ID (descriptor, grid and
-       sequence), unexpected responses flagged exactly, an error response on
-       grid or sequence data reported once, at most MaxReads outstanding, no
-       4 KB crossing
+       sequence), unexpected responses flagged exactly, every response beat
+       delivered to its client in the cycle after the bus, an error response
+       on grid or sequence data reported once, at most MaxReads outstanding,
+       no 4 KB crossing
      - ckd_dma_read, IdWidth 2, MaxReads 4, two antennas, unbounded (abc
        pdr); nothing cut
      - PASS, the five read, write, order and cover tasks in 1 min 14 s
