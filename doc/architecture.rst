@@ -375,20 +375,21 @@ Command unit
 
 ckd_cmd fetches descriptors into a single-port queue RAM of one beat per word.
 Descriptor beats arrive from ckd_dma without backpressure, so a beat write wins
-the RAM port, and the sequencer reads the head descriptor on the cycles
-between beats. A job starts from its descriptor register, and its decoded
-fields are held in flops while it runs.
+the RAM port, and the sequencer loads the head descriptor into its descriptor
+register on the cycles between beats. The completion record is formed from
+the registers that hold the job's state until its record is written, and is
+not stored a second time.
 
 The two FIR coefficient banks are a 256-word RAM (``ckd_ram_sp``, one
 fakeram7 macro) at ``{bank, set, tap}``, cleared in the 256 cycles after
-reset so that the banks read as zero. Register accesses use the RAM at once.
-A register read sets the RAM address from the AXI4-Lite address, so the word
-is out when the read is registered, and a coefficient write waits until the
-clear is done. While a job runs, its bank is locked against writes and
-copied, one coefficient per free RAM cycle, into a 1,792-bit register that
-is the job's ``fir_coef``. The copy takes 112 cycles. The gather commands of
-the second estimation pass wait for it, which delays only a job whose first
-pass is shorter.
+reset so that the banks read as zero. Register accesses take the RAM port
+ahead of the copy below. A register read sets the RAM address from the
+AXI4-Lite address, so the word is out when the read is registered, and a
+coefficient write waits until the clear is done. While a job runs, its bank
+is locked against writes and copied, one coefficient per free RAM cycle, into
+a 1,792-bit register that is the job's ``fir_coef``. The copy takes 112
+cycles. The gather commands of the second estimation pass wait for it, which
+delays only a job whose first pass is shorter.
 
 Memory access unit
 ------------------
