@@ -476,10 +476,15 @@ The first draw of 30 rows was run once on the design before its size work.
 That work removed the lines of three rows (m11 in ckd_ls, m27 and m28 in
 ckd_tdec_bfly), which left the table, and a second draw with the same seed
 appended three rows (m31 to m33, from the groups with the most candidates),
-so the table holds 30 rows, 16 of them control. In the last runs on the
-present design (the mutant rows of a clean-clone CI run, and m31 alone
-after its bench check was added) 29 rows were killed and m17 survives with
-its waiver.
+so the table holds 30 rows, 16 of them control. The size work of ckd_dma then
+moved the line of m07 into ``ckd_dma_lanes``, so m07 left the table, and a
+third draw with the same seed (``--per-unit 0 --extra 1``) appended m34 in
+ckd_wgt_out, again 30 rows, now 17 of them control. ``dv/mutants/run.py
+--jobs 2 --ids`` with the nine rows of ckd_cmd, ckd_cmd_decode and ckd_dma and
+with m34 killed all ten on the present design. The other rows were last run
+before that change (the mutant rows of a clean-clone CI run, and m31 alone
+after its bench check was added), when every row but m17 was killed and m17
+survived with its waiver.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -501,8 +506,8 @@ its waiver.
      - 0
      - ``dv/unit/decode``
    * - ckd_dma
-     - 4
-     - 4
+     - 3
+     - 3
      - 0
      - ``dv/unit/dma``
    * - ckd_dmrs
@@ -531,8 +536,8 @@ its waiver.
      - 0
      - ``dv/unit/cov``
    * - ckd_wgt
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
      - ``dv/unit/wgt``
    * - ckd_eq
