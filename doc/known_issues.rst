@@ -41,7 +41,7 @@ Missed targets
 --------------
 
 * Size and leakage budget. The units synthesized alone (doc/synthesis.rst)
-  sum to about 2.42 million cells and 127,000 flip-flops, against the
+  sum to about 2.36 million cells and 115,000 flip-flops, against the
   architecture's budget of 1.2 million cells and macros and 80,000
   flip-flops for ``make synth`` of ``ckd_top``. The sum is not a top-level
   figure, because the top has not been synthesized to the end. The largest

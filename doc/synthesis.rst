@@ -127,10 +127,10 @@ It is not reported here because it did not finish.
 The figures below come from ``make synth SYNTH_TOPS=<unit>``, each unit
 synthesized alone with the settings and constraints above, on the unit's
 final RTL. They are not from one run, and three things differ between them.
-The runs of ckd_cmd, ckd_fint, ckd_tint and ckd_cov used ``-booth`` and the
-whole-macro RAM wrappers, and the others did not. ckd_dma, ckd_ls and
-ckd_dmrs were measured with the earlier RAM wrappers, which built rows past
-the last whole macro from flops. The ckd_wgt unit run was stopped by the
+The runs of ckd_cmd, ckd_dma, ckd_fint, ckd_tint and ckd_cov used ``-booth``
+and the whole-macro RAM wrappers, and the others did not. ckd_ls and ckd_dmrs
+were measured with the earlier RAM wrappers, which built rows past the last
+whole macro from flops. The ckd_wgt unit run was stopped by the
 kernel in abc at 9.3 GB, so its four stages were synthesized as tops of their
 own and are listed with their sum. Cells count every instance, macros
 included. Registers count edge-triggered flops.
@@ -145,15 +145,15 @@ included. Registers count edge-triggered flops.
      - Macros
      - Worst setup slack (ps)
    * - ckd_cmd
-     - 50,512
-     - 8,072
-     - 2
-     - 1,019
+     - 32,563
+     - 5,803
+     - 3
+     - 1,029
    * - ckd_dma
-     - 103,872
-     - 15,639
-     - 40
-     - 636
+     - 64,249
+     - 5,944
+     - 44
+     - 628
    * - ckd_dmrs
      - 21,583
      - 1,306
@@ -200,9 +200,9 @@ included. Registers count edge-triggered flops.
      - 0
      - 805
    * - sum
-     - 2,420,043
-     - 126,995
-     - 188
+     - 2,362,471
+     - 115,031
+     - 193
      -
    * - budget for ``ckd_top``
      - 1,200,000
@@ -210,7 +210,7 @@ included. Registers count edge-triggered flops.
      -
      - 0
 
-The sum of the units is about twice the cell budget and 1.6 times the
+The sum of the units is about twice the cell budget and 1.4 times the
 flip-flop budget. Before this release the ten units other than ckd_wgt held
 2.55 million cells alone. No setup path fails in any unit run. Hold slack was
 read from the ckd_tdec run only, where it is 38 ps. A unit run times
