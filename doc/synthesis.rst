@@ -213,7 +213,8 @@ included. Registers count edge-triggered flops.
 The sum of the units is about twice the cell budget and 1.4 times the
 flip-flop budget. Before this release the ten units other than ckd_wgt held
 2.55 million cells alone. No setup path fails in any unit run. Hold slack was
-read from the ckd_tdec run only, where it is 38 ps. A unit run times
+read from the ckd_tdec, ckd_dma and ckd_cmd runs only, where it is 38, 35 and
+28 ps. A unit run times
 the unit's ports against the port budgets of the constraints, so paths that
 cross units are estimates until the top is synthesized. The decoded job
 (``job_i``) is held for a whole job, and its paths are timed as single-cycle
