@@ -145,15 +145,15 @@ included. Registers count edge-triggered flops.
      - Macros
      - Worst setup slack (ps)
    * - ckd_cmd
-     - 50,512
-     - 8,072
-     - 2
-     - 1,019
+     - 32,563
+     - 5,803
+     - 3
+     - 1,029
    * - ckd_dma
-     - 103,872
-     - 15,639
-     - 40
-     - 636
+     - 64,249
+     - 5,944
+     - 44
+     - 628
    * - ckd_dmrs
      - 21,583
      - 1,306
@@ -213,7 +213,8 @@ included. Registers count edge-triggered flops.
 The sum of the units is about 1.9 times the cell budget and 1.5 times the
 flip-flop budget. Before this release the ten units other than ckd_wgt held
 2.55 million cells alone. No setup path fails in any unit run. Hold slack was
-read from the ckd_tdec run only, where it is 38 ps. A unit run times
+read from the ckd_tdec, ckd_dma and ckd_cmd runs only, where it is 38, 35 and
+28 ps. A unit run times
 the unit's ports against the port budgets of the constraints, so paths that
 cross units are estimates until the top is synthesized. The decoded job
 (``job_i``) is held for a whole job, and its paths are timed as single-cycle
