@@ -2,6 +2,7 @@
 """Write the testbench case folders from the JSON case definitions."""
 
 import argparse
+import itertools
 import json
 import pathlib
 import sys
@@ -130,9 +131,30 @@ def write_grid(memory, job, merged, seed, sequences=None):
             memory.write_i16(job.grid_base[a] + l * job.symbol_stride + 4 * first, values)
 
 
+def expand_sweeps(definition):
+    """Jobs of the definition, then one job per combination of each sweep's field values.
+
+    A sweep holds "fields", a map from field to a list of values; an "allocation" value is
+    a [symbol_start, symbol_count] pair.
+    """
+    jobs = list(definition.get("jobs", []))
+    for sweep in definition.get("sweeps", []):
+        names = list(sweep["fields"])
+        for values in itertools.product(*(sweep["fields"][n] for n in names)):
+            job = dict(sweep.get("job", {}))
+            for name, value in zip(names, values):
+                if name == "allocation":
+                    job["symbol_start"], job["symbol_count"] = value
+                else:
+                    job[name] = value
+            jobs.append(job)
+    return jobs
+
+
 def build_case(definition):
     seed = definition.get("seed", 1)
     defaults = definition.get("defaults", {})
+    definition = dict(definition, jobs=expand_sweeps(definition))
     ring_log2 = max(4, int(np.ceil(np.log2(len(definition["jobs"]) + 1))))
     dring_log2 = definition.get("dring_log2", ring_log2)
     cring_log2 = definition.get("cring_log2", ring_log2)

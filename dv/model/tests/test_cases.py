@@ -71,3 +71,19 @@ def test_case_files_agree(generated, name):
     for line in (folder / "mem.hex").read_text().splitlines():
         address, data = line.split()
         assert int(address, 16) % 32 == 0 and len(data) == 64
+
+
+def test_sweeps_expand_to_every_combination():
+    sys.path.insert(0, str(MODEL))
+    import gen_cases
+    definition = {
+        "jobs": [{"prb_count": 7}],
+        "sweeps": [{"job": {"mapping_type_b": 1},
+                    "fields": {"double_symbol": [0, 1], "allocation": [[0, 4], [2, 9], [5, 9]]}}],
+    }
+    jobs = gen_cases.expand_sweeps(definition)
+    assert jobs[0] == {"prb_count": 7}
+    assert len(jobs) == 7
+    assert {(j["double_symbol"], j["symbol_start"], j["symbol_count"]) for j in jobs[1:]} == {
+        (d, s, c) for d in (0, 1) for s, c in ((0, 4), (2, 9), (5, 9))}
+    assert all(j["mapping_type_b"] == 1 for j in jobs[1:])
