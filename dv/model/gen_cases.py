@@ -178,6 +178,8 @@ def build_case(definition):
         jobs.append(job)
     if len(jobs) > (1 << dring_log2):
         raise ValueError("more jobs than ring entries")
+    if DRING_BASE + (descriptor.DESC_BYTES << dring_log2) > CRING_BASE:
+        raise ValueError("the descriptor ring would run into the completion ring")
     slot_ready = definition.get("slot_ready", max(j.slot_seq for j in jobs))
     config = model.Config(DRING_BASE, dring_log2, CRING_BASE, cring_log2, len(jobs), slot_ready,
                           model.coefficient_writes(model.coefficient_banks()))

@@ -448,3 +448,52 @@ task automatic test_seq_read_error();
   check_irq_causes(causes);
   check_record_order(active_case.jobs);
 endtask
+
+// an error response on one LLR write burst of a job in the middle of the case: the job
+// still writes every LLR byte and completes as BUS_ERROR, and the other jobs match the model
+task automatic test_llr_write_error();
+  bit ok;
+  int target = -1;
+  logic [31:0] causes = 0;
+  prepare_case(case_folder, ok);
+  if (!ok) return;
+  for (int j = 1; j < active_case.jobs - 1 && target < 0; j++)
+    if (active_case.records[j].status == StatusOk && case_llr_bytes(j) > 0) target = j;
+  if (target < 0) begin
+    fail($sformatf("%s needs a job with LLRs between two other jobs", case_folder));
+    return;
+  end
+  foreach (active_case.regions[r]) begin
+    if (active_case.regions[r].job != target) continue;
+    mem.inject_error(active_case.regions[r].base,
+                     active_case.regions[r].base + active_case.regions[r].bytes, 1, 1, RespSlvErr);
+  end
+  start_case();
+  collect_records(active_case.jobs, int'(budget));
+  wait_idle(int'(budget));
+  if (mem.error_rules[0].count != 0) fail("the LLR write error was never returned");
+  for (int j = 0; j < active_case.jobs && j < records.size(); j++) begin
+    desc_t job_desc = case_desc(j);
+    if (j == target) begin
+      expect_record(j, job_desc, j, StatusBusError, 0);
+      causes |= causes_of(job_desc, StatusBusError);
+    end else begin
+      record_check::from_model(j, records[j], active_case.records[j], job_desc, j);
+      causes |= causes_of(job_desc, active_case.records[j].status);
+    end
+    check_llr_of(j, j);
+    if (pilots.delivered(j) != pilots.expected_count(j))
+      fail($sformatf(
+           "job %0d: %0d pilot transfers, expected %0d",
+           j,
+           pilots.delivered(
+               j
+           ),
+           pilots.expected_count(
+               j
+           )
+           ));
+  end
+  check_irq_causes(causes);
+  check_record_order(active_case.jobs);
+endtask

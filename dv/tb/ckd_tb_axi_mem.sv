@@ -116,6 +116,35 @@ module ckd_tb_axi_mem
   axi_rsp_t rsp;
   assign axi_rsp_o = rsp;
 
+  // error and unexpected responses as the block accepts them
+  covergroup response_cg with function sample (int kind, int resp);
+    option.per_instance = 1;
+    kind: coverpoint kind {
+      bins descriptor_read_error = {0};
+      bins grid_read_error = {1};
+      bins sequence_read_error = {2};
+      bins llr_write_error = {3};
+      bins record_write_error = {4};
+      bins unexpected_read = {5};
+      bins unexpected_write = {6};
+    }
+    resp: coverpoint resp {bins slverr = {RespSlvErr}; bins decerr = {RespDecErr};}
+  endgroup
+
+  response_cg response_cov = new();
+  bit b_is_record = 0;
+  bit r_spurious = 0;
+
+  // a group that is never sampled writes garbage counts, so it is sampled once outside its bins
+  initial response_cov.sample(-1, -1);
+
+  function automatic int read_error_kind(logic [AxiIdWidth-1:0] id);
+    if (id == AxiIdWidth'(ReadIdDesc)) return 0;
+    if (id == AxiIdWidth'(ReadIdGrid)) return 1;
+    if (id == AxiIdWidth'(ReadIdSeq)) return 2;
+    return -1;
+  endfunction
+
   // backdoor
   function automatic void write_beat(longint unsigned addr, beat_t data);
     image.write_beat(addr, data);
@@ -318,6 +347,7 @@ module ckd_tb_axi_mem
       w_last_queue.delete();
       b_queue.delete();
       spurious_reads.delete();
+      r_spurious = 0;
       ar_waiting = 0;
       aw_waiting = 0;
       read_stall = 0;
@@ -374,7 +404,11 @@ module ckd_tb_axi_mem
         read_stall = 0;
       end
       if (rsp.r_valid && axi_req_i.r_ready) begin
-        if (rsp.r.resp != RespOkay && read_beat == 0 && read_busy) read_error_time = $time;
+        if (rsp.r.resp != RespOkay && read_beat == 0 && read_busy) begin
+          read_error_time = $time;
+          response_cov.sample(read_error_kind(rsp.r.id), int'(rsp.r.resp));
+        end
+        if (r_spurious) response_cov.sample(5, -1);
         if (rsp.r.last) begin
           if (read_busy) begin
             reads_outstanding--;
@@ -390,6 +424,7 @@ module ckd_tb_axi_mem
         if (!read_busy && spurious_reads.size() > 0) begin
           read_txn_t txn;
           txn = spurious_reads.pop_front();
+          r_spurious = 1;
           next.r_valid = 1;
           next.r.id = txn.id;
           next.r.data = '0;
@@ -415,6 +450,7 @@ module ckd_tb_axi_mem
           if (read_busy && chance(valid_percent)) begin
             longint unsigned beat_addr;
             beat_addr = ((read_active.addr >> BeatShift) + longint'(read_beat)) << BeatShift;
+            r_spurious = 0;
             next.r_valid = 1;
             next.r.id = read_active.id;
             next.r.data = read_beat_at(beat_addr);
@@ -506,6 +542,8 @@ module ckd_tb_axi_mem
 
       // write response
       if (rsp.b_valid && axi_req_i.b_ready) begin
+        if (b_spurious) response_cov.sample(6, -1);
+        else if (rsp.b.resp != RespOkay) response_cov.sample(b_is_record ? 4 : 3, int'(rsp.b.resp));
         next.b_valid = 0;
         last_write_response_cycle = cycle;
         if (!b_spurious) writes_outstanding--;
@@ -520,6 +558,7 @@ module ckd_tb_axi_mem
         next.b.id = entry.id;
         next.b.resp = entry.resp;
         b_spurious = entry.spurious;
+        b_is_record = entry.is_record;
       end
 
       rsp <= next;

@@ -25,6 +25,7 @@ module ckd_tb_pilot_monitor
   localparam longint SymbolKey = 65536;
 
   job_lines_t expected[int];
+  desc_t descs[int];
   int position[int];
   bit enabled = 0;
   int mismatches = 0;
@@ -38,6 +39,7 @@ module ckd_tb_pilot_monitor
     int line_number = 0;
     file = $fopen({folder, "/pilots.txt"}, "r");
     expected.delete();
+    descs.delete();
     restart(0);
     if (file == 0) begin
       fail($sformatf("cannot open %s/pilots.txt", folder));
@@ -83,6 +85,7 @@ module ckd_tb_pilot_monitor
     int number[int];
     int ordinal[longint];
     int symbol_count = 0;
+    descs[job] = desc;
     if (!expected.exists(job) || !desc.dfts) return;
     foreach (expected[job][i]) begin
       if (!expected[job][i].code[0][2]) continue;

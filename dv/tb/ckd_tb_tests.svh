@@ -542,7 +542,9 @@ task automatic test_cring_full();
   enable();
   submit(total);
   wait_cycles(2000);
-  reg_expect(RegCringProd, 32'd3, '1, "CRING_PROD with the completion ring full");
+  reg_read(RegCringProd, data);
+  if (data != 32'd3) fail($sformatf("CRING_PROD %0d with the completion ring full", data));
+  coverage.sample_cring_fill(int'(data) - fw_cring_cons, fw_cring_size);
   if (mem.record_count != 3)
     fail($sformatf("%0d records written into a ring of 4", mem.record_count));
   reg_read(RegStatus, data);

@@ -41,6 +41,7 @@ CASE_TESTS = [
     ("abort_in_flight", "abort_in_flight", "abort_full_band", None, [1, 2, 3, 4]),
     ("abort_in_flight_dfts", "abort_in_flight", "abort_dfts", None, [1, 2]),
     ("seq_read_error", "seq_read_error", "dfts_back_to_back", None, [1]),
+    ("llr_write_error", "llr_write_error", "back_to_back", None, [1, 2]),
 ]
 
 # cycle limits per job from the use cases, checked against the record's job_cycles
@@ -74,9 +75,11 @@ def case_jobs(folder):
     return int(match.group(1)) if match else None
 
 
-def run_one(binary, log_dir, name, args, timeout):
+def run_one(binary, log_dir, name, args, timeout, coverage):
     log = log_dir / f"{name}.log"
     command = [str(binary), "+verilator+rand+reset+2"] + args
+    if coverage:
+        command.append(f"+verilator+coverage+file+{coverage / (name + '.dat')}")
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
         output = result.stdout + result.stderr
@@ -109,10 +112,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--coverage", type=pathlib.Path,
+                        help="folder for one coverage database per test")
     options = parser.parse_args()
 
     known = read_known(options.known)
     options.logs.mkdir(parents=True, exist_ok=True)
+    if options.coverage:
+        options.coverage.mkdir(parents=True, exist_ok=True)
     runs = []
     broken = []
 
@@ -159,7 +166,8 @@ def main():
         print(f"FAIL  {name}: {reason}")
         failed += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_one, options.bin, options.logs, name, args, options.timeout)
+        futures = [pool.submit(run_one, options.bin, options.logs, name, args, options.timeout,
+                               options.coverage)
                    for name, args in runs]
         for (name, _), future in zip(runs, futures):
             ok, reason = future.result()

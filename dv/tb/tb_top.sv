@@ -67,6 +67,29 @@ module tb_top;
       .job_i        (mem.current_job)
   );
 
+  ckd_tb_coverage coverage (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .lite_req_i          (lite_req),
+      .lite_rsp_i          (lite_rsp),
+      .clk_en_i            (dut.clk_en),
+      .reads_outstanding_i (mem.reads_outstanding),
+      .writes_outstanding_i(mem.writes_outstanding)
+  );
+
+  // pilots of the last symbol of a slot, for the c_init corner
+  function automatic void sample_last_symbol(int job, pilot_t pilot);
+    if (!pilots.descs.exists(job)) return;
+    for (int l = 0; l < MaxLayers; l++)
+    if (pilot.layer[l].present) coverage.sample_pilot(pilots.descs[job], int'(pilot.symbol), l);
+  endfunction
+
+  always @(posedge clk) begin
+    if (checks_on && rst_n && dut.pilot_valid && dut.pilot_ready &&
+        int'(dut.pilot.symbol) == SymbolsPerSlot - 1)
+      sample_last_symbol(mem.current_job + pilots.job_offset, dut.pilot);
+  end
+
   string test_name = "";
   string case_folder = "";
   string case_folder2 = "";
@@ -213,8 +236,13 @@ module tb_top;
     end
     reg_read(RegCringProd, prod);
     if (int'(prod) >= fw_cring_size) fail($sformatf("CRING_PROD %0d beyond the ring", prod));
+    coverage.sample_cring_fill((int'(prod) - fw_cring_cons + fw_cring_size) % fw_cring_size,
+                               fw_cring_size);
     while (fw_cring_cons != int'(prod) % fw_cring_size) begin
-      records.push_back(read_record(fw_cring_cons));
+      record_t record = read_record(fw_cring_cons);
+      coverage.sample_record(get_desc(int'(record.ring_index) % fw_dring_size), record, $clog2(
+                             fw_dring_size), fw_cring_cons, $clog2(fw_cring_size));
+      records.push_back(record);
       fw_cring_cons = (fw_cring_cons + 1) % fw_cring_size;
     end
     reg_write(RegCringCons, 32'(fw_cring_cons));
@@ -378,6 +406,7 @@ module tb_top;
         "disable_running": test_disable_running();
         "abort_in_flight": test_abort_in_flight();
         "seq_read_error": test_seq_read_error();
+        "llr_write_error": test_llr_write_error();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
