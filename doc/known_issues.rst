@@ -14,8 +14,10 @@ Features not built
 
    * - Feature
      - State
-   * - Coverage target
-     - ``make coverage`` is not written yet.
+   * - Coverage in CI
+     - ``make coverage`` runs outside ``make test``, because its build and
+       run take about half an hour on a shared machine (doc/verification.rst,
+       Coverage). It measures the top-level tests only.
    * - Synthesis and layout
      - ``make synth`` of the whole ``ckd_top`` has not run to the end
        (doc/synthesis.rst), so the block's size and its paths between units
@@ -84,6 +86,13 @@ Missed targets
   slot in the butterflies, and 2,808 flops hold stage banks of 15 words or
   fewer, which the RAM wrappers keep in flops below 4,096 bits.
 
+* Coverage of lines and branches (``make coverage``). ckd_cmd reaches 88.2 %
+  of its line points and ckd_llr 89.0 % of its branch points, below the 90 %
+  of the requirements. The misses lie in ckd_cmd_regs and ckd_cmd_decode
+  (ring bases, ring sizes and ``SLOT_READY`` values that no test uses) and in
+  the demapper and report formatter of ckd_llr. doc/verification.rst lists
+  them with the other low figures.
+
 Weaknesses
 ----------
 
@@ -118,7 +127,18 @@ Weaknesses
   to depth 84 and proves the table stage by stage; the engine at larger
   offsets is covered by simulation only. The ckd_dma write-once proof is
   bounded at depth 14.
-* DFT-s-OFDM jobs with double-symbol DMRS have no top-level model case. They
-  run in the ckd_dmrs and ckd_dma benches only. Each pair takes both sequence
-  banks, so the fill of the next pair waits for the last pilot of the current
+* A DFT-s-OFDM job with double-symbol DMRS takes both sequence banks for each
+  pair, so the fill of the next pair waits for the last pilot of the current
   one and the pilot stream stops for the fill, about 2·6N/8 beats per pair.
+  ``case_dfts_double_symbol`` runs such jobs at the top level.
+* Two functional cover bins of ``make coverage`` cannot be hit: an abort in the
+  weight solves while ckd_llr is gated, alone and with a read burst in flight.
+  ckd_llr opens when ckd_dma takes the first data gather, at the end of
+  estimation, so the clock enables never show that phase. Aborts during the
+  solves are made by ``abort_in_flight`` and counted as aborts in detection.
+* ``make coverage`` leaves 20 of the 53 valid DFT-s-OFDM sizes unrun, and the
+  cases never set the top bits of the ring bases or use rings of more than 512
+  entries. ckd_lzc toggles about 32 % of its points.
+* A model case holds at most 255 jobs, because the case layout places the
+  completion ring 64 KB above the descriptor ring. The generator refuses a
+  larger case.

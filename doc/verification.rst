@@ -89,6 +89,10 @@ burst is issued only with room for all of its data, a case also fails when
 read data waits more than 64 cycles for RREADY (DR-10). A cycle watchdog
 ends a test that makes no progress.
 
+``make tb-test`` runs 74 tests on two jobs. On a shared machine with a load of
+about 28 on eight cores they took 35 s once the testbench was built, and the
+build itself took 17 minutes at that load (about 6 minutes at a load of 18).
+
 The pilot monitor compares each transfer of the ckd_dmrs pilot stream with the
 model's stream of the same job: symbol, subcarrier, second symbol, and the
 present and sign bits of every layer. For a DFT-s-OFDM job it also compares
@@ -173,11 +177,18 @@ cycles into the reset.
      - an error response on the sequence reads of the first DFT-s-OFDM job
        of ``dfts_back_to_back``. That job must end as BUS_ERROR and every
        other job must match the model.
+   * - ``llr_write_error``
+     - an error response on one LLR write burst of the second job of
+       ``back_to_back``, seeds 1 and 2. That job must still write every LLR
+       byte of the model's image and complete as BUS_ERROR with zero byte
+       counts and reports, and every other job must match the model.
 
 Model cases
 -----------
 
-Each case in ``dv/tests/cases`` runs at the top level as ``case_<name>``.
+Each case in ``dv/tests/cases`` runs at the top level as ``case_<name>``. A
+case definition lists its jobs and can add sweeps, which give a list of values
+for some fields and add one job for every combination of them.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +246,28 @@ Each case in ``dv/tests/cases`` runs at the top level as ``case_<name>``.
    * - ``abort_full_band``, ``abort_dfts``
      - the job pairs of ``abort_in_flight`` and ``abort_in_flight_dfts``, also
        run without an abort
+   * - ``three_layers``
+     - three layers on three and on four antennas (type 1 with three streams,
+       type 2 with the three CDM groups in one stream), one layer and two
+       layers on three antennas, in rings of 128 entries
+   * - ``dfts_double_symbol``
+     - DFT-s-OFDM with double-symbol DMRS: mapping type A with no and one
+       additional position, mapping type B with pi/2-BPSK, then a CP-OFDM job
+   * - ``cinit_corner``
+     - the c_init corner of the requirements: slot 19, DMRS in symbol 13
+       (mapping type B at symbols 9 to 13), CDM-group scrambling with λ = 1
+       swapping n_SCID onto N_ID = 65535, and λ = 2 with type 2 at the upper
+       carrier edge with N_grid^start = 2,199
+   * - ``dmrs_table_type_a``, ``dmrs_table_type_b``
+     - one one-PRB QPSK job for every mapping type, single or double symbol,
+       l0 (type A), additional position count and allocation (type A from
+       symbol 0 with 1 to 14 symbols, type B ending at symbol 13 with 1 to 14
+       symbols and from symbol 0 with even lengths), 384 jobs in all, with
+       beat-aligned grid rows; the model decides which are valid and which
+       complete as ``DMRS_CONFIG``
+   * - ``dfts_size_sweep``
+     - DFT-s-OFDM on four-symbol mapping type B allocations of 2, 3, 16, 27,
+       32, 36, 45, 64, 75, 81, 100, 125, 128, 135, 225, 243, 250 and 256 PRBs
 
 Accuracy through the RTL
 ------------------------
@@ -565,6 +598,205 @@ with one job) took about 55 minutes on a shared, heavily loaded machine. On
 the present design ``make mutants`` with four jobs on eight cores, beside
 ``make formal-ci``, took about 8 minutes and killed 29 rows, with m17 waived.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench a second time with
+Verilator's line, branch, toggle and covergroup coverage
+(``--coverage-line --coverage-toggle --coverage-user``), runs on it the tests
+of ``make tb-test`` with their seeds, one coverage database per test, and
+merges the databases with ``verilator_coverage`` into
+``build/cov/merged.dat``. It also writes annotated RTL sources to
+``build/cov/annotated``. ``dv/coverage_summary.py`` reads the merged database
+and writes ``build/cov/summary.txt``. The functional figures come from the
+database because Verilator's ``get_coverage()`` returns zero. A test that
+fails still contributes its coverage, and the target fails after the summary.
+Coverage is not part of ``make test``.
+
+Line and toggle coverage count the RTL under ``rtl`` only.
+``dv/tb/coverage.vlt`` switches them off for the testbench and for the
+simulation models of the platform's memory macros in ``dv/macros``, which are
+not part of the design. Each figure is per module, summed over the module's
+instances, so a point counts as hit when any instance hits it. Toggle coverage
+leaves out signals wider than 256 bits (Verilator's default
+``--coverage-max-width``). A line point is a block of statements, and a branch
+point is one arm of an ``if`` or ``case``.
+
+The testbench's covergroups are in ``dv/tb/ckd_tb_coverage.sv``, except the
+response group, which sits in the memory model. A covergroup that is never
+sampled writes meaningless counts into the database, so every group is sampled
+once at time zero with values that fall in no bin. Crosses with excluded
+combinations are written as one coverpoint over a combined value with explicit
+bins, because Verilator ignores ``binsof``.
+
+.. list-table:: Covergroups
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Group
+     - Sampled
+     - Points
+   * - ``job_cg``
+     - each record with status OK, on the job's descriptor
+     - layers with antennas (the ten valid pairs), stream count, DMRS type
+       with single or double symbol and mapping type, DMRS positions
+       (mapping type, length and additional positions, the twelve table
+       columns), type A l0, waveform, DMRS of DFT-s-OFDM jobs, DFT-s-OFDM
+       size by prime factors and the largest size, CDM groups without data
+       per type, CDM-group scrambling, PRB range (full band, one PRB at either
+       edge or inside, ranges touching either edge, inside), PRB count,
+       N_grid^start (0, inside, 2,199), slot number (0, inside, 19),
+       covariance group, FIR bank, allocation start and end, beat-aligned or
+       packed grid rows
+   * - ``layer_cg``
+     - each used layer of such a job
+     - modulation per waveform, layer index with modulation, CDM group per
+       type, w_f and w_t signs, n_SCID, c_init mode (no CDM-group scrambling,
+       λ = 0, λ = 1 with n_SCID swapped, λ = 2), selected N_ID of 65535, stream
+   * - ``record_cg``
+     - each record firmware reads
+     - status, and the sixteen validation codes
+   * - ``ring_cg``, ``cring_fill_cg``
+     - each record, and each service of the completion ring
+     - first, middle and last ring index of both rings, a wrap of each ring,
+       ring sizes of 2 to 8, 16 to 64 and 128 or more entries; completion
+       ring empty, holding records, full
+   * - ``status_cg``, ``irq_cg``
+     - each read of ``STATUS`` and ``IRQ_STATUS``
+     - ``FATAL``, ``ABORT_MISS``, ``ABORT_LATE``, ``UNEXPECTED``,
+       ``COEF_BUSY``, queue empty, partly filled and full (16); each
+       interrupt cause
+   * - ``abort_cg``
+     - each ``ABORT`` write that the AXI4-Lite port accepts, on the clock
+       enables of the units
+     - the block with no job, in fetch or drain only, in estimation, in the
+       solves without ckd_llr, in detection; estimation and solves with a read
+       burst in flight, detection with read and write bursts in flight
+   * - ``gates_cg``
+     - each change of the clock enables
+     - every unit but ckd_cmd gated, ckd_dma alone, the estimation set, the
+       solves with estimation closed, CP-OFDM and DFT-s-OFDM detection,
+       detection with and without the solves
+   * - ``cinit_cg``
+     - each pilot of symbol 13 in a model case
+     - a pilot of slot 19 symbol 13, and the corner of the requirements
+       (slot 19, symbol 13, CDM-group scrambling with λ = 1 selecting an N_ID
+       of 65535)
+   * - ``response_cg``
+     - each error or unexpected response that the block accepts
+     - read errors on descriptor, grid and sequence data, write errors on LLR
+       data and records, unexpected read and write responses; SLVERR and
+       DECERR
+
+.. list-table:: Code coverage of the RTL (``make coverage``, points in parentheses)
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Unit
+     - Line
+     - Branch
+     - Toggle
+   * - ckd_top
+     - 100.0 % (1)
+     - no branch
+     - 96.5 % (3,052)
+   * - ckd_cmd
+     - 88.2 % (254)
+     - 98.3 % (242)
+     - 94.6 % (10,772)
+   * - ckd_dma
+     - 100.0 % (176)
+     - 100.0 % (200)
+     - 98.3 % (17,542)
+   * - ckd_dmrs
+     - 100.0 % (73)
+     - 100.0 % (92)
+     - 99.0 % (11,012)
+   * - ckd_ls
+     - 98.2 % (56)
+     - 97.0 % (66)
+     - 99.9 % (14,236)
+   * - ckd_fint
+     - 99.2 % (120)
+     - 97.3 % (148)
+     - 99.6 % (12,660)
+   * - ckd_tint
+     - 100.0 % (71)
+     - 100.0 % (96)
+     - 99.0 % (8,054)
+   * - ckd_cov
+     - 98.1 % (105)
+     - 98.5 % (130)
+     - 99.5 % (12,224)
+   * - ckd_wgt
+     - 98.9 % (374)
+     - 91.9 % (346)
+     - 98.9 % (57,040)
+   * - ckd_eq
+     - 100.0 % (65)
+     - 90.4 % (104)
+     - 99.7 % (8,154)
+   * - ckd_tdec
+     - 92.6 % (444)
+     - 90.4 % (446)
+     - 95.2 % (44,058)
+   * - ckd_llr
+     - 97.9 % (97)
+     - 89.0 % (118)
+     - 98.6 % (7,124)
+   * - leaf library
+     - 92.3 % (326)
+     - 95.4 % (458)
+     - 78.8 % (59,706)
+   * - all RTL
+     - 95.5 % (2,162)
+     - 94.8 % (2,446)
+     - 93.7 % (265,634)
+
+The functional groups have 208 bins, and 206 are hit. The two bins left are
+the abort in the solves without ckd_llr, alone and with a read burst in flight.
+They cannot be reached on this design. ckd_dma takes the first data gather of
+a job as soon as estimation ends, which opens ckd_llr in the same phase as
+ckd_wgt, so the enables never show the solves without ckd_llr (the gate
+pattern of the solves with estimation closed is hit). The ``abort_in_flight``
+test still aborts during the solves, placed by the ckd_wgt counter, and
+``abort_cg`` counts those aborts as aborts in detection.
+
+Units below the 90 % of lines and branches that the requirements set for
+coverage, and other low figures, with what the tests leave out. The RTL is not
+read by the verification, so the points are named by their file, and
+``build/cov/annotated`` shows them in the source.
+
+* ckd_cmd, 88.2 % of lines. The misses are 21 of the 74 line points of
+  ckd_cmd_regs and 8 of the 65 of ckd_cmd_decode. The toggle figures of the
+  same files show what the tests do not use: the top bits of the ring bases,
+  rings of more than 512 entries, ``SLOT_READY`` values with the top bits
+  set, AXI4-Lite address bits above the 4 KB window and below bit 2, nonzero
+  AxPROT, the top bits of the stream byte counts, and read data bits that are
+  never set.
+* ckd_llr, 89.0 % of branches: 6 of the 46 branch points of ckd_llr_demap
+  and 7 of the 54 of ckd_llr_report are never taken. The demapper's constellation
+  level and gain signals keep some bits constant, so the cases do not reach
+  every demapping region at every gain.
+* ckd_tdec, 92.6 % of lines and 90.4 % of branches, most of the misses in
+  ckd_tdec_bfly (31 of 64 branch points) and in the twiddle package (20 of 55
+  line points). The transform sizes run are N = 1 to 6, 8, 9, 10, 12, 15, 16,
+  18, 24, 25, 27, 30, 32, 36, 45, 60, 64, 75, 81, 100, 125, 128, 135, 225,
+  243, 250, 256 and 270 PRBs, which leaves 20 of the 53 valid sizes, so some
+  butterfly arms and twiddle table rows may belong to sizes not in the cases.
+* ckd_wgt and ckd_eq, 91.9 % and 90.4 % of branches, just above the limit.
+  In ckd_eq_layer, 24 of the 56 toggle points of ``inverse`` are never hit.
+* Leaf library, 78.8 % of toggles. ckd_lzc alone leaves 11,349 of its 16,618
+  toggle points unhit, because the values it normalizes span a narrow range
+  of leading-zero counts in the cases. Without ckd_lzc the library toggles
+  96.9 % of its points.
+
+``make coverage`` took 11 minutes 57 s on a shared machine with a load of
+about 25 on eight cores: about 8 minutes for the 74 tests on two jobs and
+nearly 4 minutes for the merge and the annotation. Building the coverage
+testbench took a further 18 minutes 43 s at that load, against 17 minutes for
+the plain testbench at the same time. The 74 coverage databases take 2.6 GB.
+
 Results
 -------
 
@@ -606,13 +838,21 @@ Results
    * - ckd_wgt initiation interval (limit 32 cycles)
      - 27 cycles
      - ``make unit-test``, ``dv/unit/wgt``
+   * - RTL line, branch and toggle coverage of the top-level tests (line and
+       branch target 90 %)
+     - 95.5 %, 94.8 % and 93.7 %; ckd_cmd 88.2 % of lines and ckd_llr
+       89.0 % of branches below the target
+     - ``make coverage``
+   * - Functional cover points of the top-level tests
+     - 206 of 208 bins
+     - ``make coverage``
 
 Not yet run or written
 ----------------------
 
-``make coverage`` does not exist yet, so line, branch and cover-point coverage
-has not been measured. The top-level proofs are written but undecided (see
-Formal proofs). The accuracy sweeps use only the two channels of
+``make coverage`` measures the top-level tests only, and the unit benches
+are not in its figures. It runs outside ``make test``. The top-level proofs
+are written but undecided (see Formal proofs). The accuracy sweeps use only the two channels of
 ``dv/tests/cases/accuracy``. The four-layer channel keeps a raw bit error rate
 of 1 % to 3 % on most layers even at 30 dB, so the sign agreement limit applies
 to only 13 of its 192 layers in ``make accuracy``.
