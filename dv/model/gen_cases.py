@@ -158,6 +158,8 @@ def build_case(definition):
     ring_log2 = max(4, int(np.ceil(np.log2(len(definition["jobs"]) + 1))))
     dring_log2 = definition.get("dring_log2", ring_log2)
     cring_log2 = definition.get("cring_log2", ring_log2)
+    dring_base = int(str(definition.get("dring_base", DRING_BASE)), 0)
+    cring_base = int(str(definition.get("cring_base", CRING_BASE)), 0)
     memory = image.Image()
     grids = Allocator(GRID_BASE)
     llrs = Allocator(LLR_BASE)
@@ -174,14 +176,15 @@ def build_case(definition):
                 sequences = write_sequences(memory, job, seqs, seed * 1000 + index)
             write_grid(memory, job, merged, seed * 1000 + index, sequences)
         slot = index % (1 << dring_log2)
-        memory.write(DRING_BASE + slot * descriptor.DESC_BYTES, descriptor.pack(job))
+        memory.write(dring_base + slot * descriptor.DESC_BYTES, descriptor.pack(job))
         jobs.append(job)
     if len(jobs) > (1 << dring_log2):
         raise ValueError("more jobs than ring entries")
-    if DRING_BASE + (descriptor.DESC_BYTES << dring_log2) > CRING_BASE:
-        raise ValueError("the descriptor ring would run into the completion ring")
+    if dring_base < cring_base + (descriptor.RECORD_BYTES << cring_log2) and \
+            cring_base < dring_base + (descriptor.DESC_BYTES << dring_log2):
+        raise ValueError("the descriptor ring and the completion ring overlap")
     slot_ready = definition.get("slot_ready", max(j.slot_seq for j in jobs))
-    config = model.Config(DRING_BASE, dring_log2, CRING_BASE, cring_log2, len(jobs), slot_ready,
+    config = model.Config(dring_base, dring_log2, cring_base, cring_log2, len(jobs), slot_ready,
                           model.coefficient_writes(model.coefficient_banks()))
     return memory, config, seed
 
