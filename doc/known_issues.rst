@@ -88,10 +88,9 @@ Missed targets
 
 * Coverage of lines and branches (``make coverage``). ckd_cmd reaches 88.2 %
   of its line points and ckd_llr 89.0 % of its branch points, below the 90 %
-  of the requirements. The misses lie in ckd_cmd_regs and ckd_cmd_decode
-  (ring bases, ring sizes and ``SLOT_READY`` values that no test uses) and in
-  the demapper and report formatter of ckd_llr. doc/verification.rst lists
-  them with the other low figures.
+  of the requirements. The misses lie in ckd_cmd_regs and ckd_cmd_decode and
+  in the demapper and report formatter of ckd_llr, and their cause is not
+  established. doc/verification.rst lists them with the other low figures.
 
 Weaknesses
 ----------
@@ -136,9 +135,8 @@ Weaknesses
   ckd_llr opens when ckd_dma takes the first data gather, at the end of
   estimation, so the clock enables never show that phase. Aborts during the
   solves are made by ``abort_in_flight`` and counted as aborts in detection.
-* ``make coverage`` leaves 20 of the 53 valid DFT-s-OFDM sizes unrun, and the
-  cases never set the top bits of the ring bases or use rings of more than 512
-  entries. ckd_lzc toggles about 32 % of its points.
-* A model case holds at most 255 jobs, because the case layout places the
-  completion ring 64 KB above the descriptor ring. The generator refuses a
-  larger case.
+* ``make coverage`` leaves 20 of the 53 valid DFT-s-OFDM sizes unrun, and
+  ckd_lzc toggles about 32 % of its points.
+* With the default ring bases a model case holds at most 255 jobs, because
+  the completion ring starts 64 KB above the descriptor ring. The generator
+  refuses a case whose rings overlap.

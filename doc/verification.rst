@@ -89,8 +89,8 @@ burst is issued only with room for all of its data, a case also fails when
 read data waits more than 64 cycles for RREADY (DR-10). A cycle watchdog
 ends a test that makes no progress.
 
-``make tb-test`` runs 74 tests on two jobs. On a shared machine with a load of
-about 28 on eight cores they took 35 s once the testbench was built, and the
+``make tb-test`` runs 75 tests on two jobs. On a shared machine with a load of
+about 25 on eight cores they took 32 s once the testbench was built, and the
 build itself took 17 minutes at that load (about 6 minutes at a load of 18).
 
 The pilot monitor compares each transfer of the ckd_dmrs pilot stream with the
@@ -188,7 +188,8 @@ Model cases
 
 Each case in ``dv/tests/cases`` runs at the top level as ``case_<name>``. A
 case definition lists its jobs and can add sweeps, which give a list of values
-for some fields and add one job for every combination of them.
+for some fields and add one job for every combination of them. It can also
+set the ring bases and sizes and the ``SLOT_READY`` value.
 
 .. list-table::
    :header-rows: 1
@@ -265,6 +266,9 @@ for some fields and add one job for every combination of them.
        symbols and from symbol 0 with even lengths), 384 jobs in all, with
        beat-aligned grid rows; the model decides which are valid and which
        complete as ``DMRS_CONFIG``
+   * - ``large_rings``
+     - rings of 2^15 descriptors and records with bases above 4 GB, and slot
+       sequence numbers just below the 16-bit wrap
    * - ``dfts_size_sweep``
      - DFT-s-OFDM on four-symbol mapping type B allocations of 2, 3, 16, 27,
        32, 36, 45, 64, 75, 81, 100, 125, 128, 135, 225, 243, 250 and 256 PRBs
@@ -703,11 +707,11 @@ bins, because Verilator ignores ``binsof``.
    * - ckd_cmd
      - 88.2 % (254)
      - 98.3 % (242)
-     - 94.6 % (10,772)
+     - 94.7 % (10,772)
    * - ckd_dma
      - 100.0 % (176)
      - 100.0 % (200)
-     - 98.3 % (17,542)
+     - 98.4 % (17,542)
    * - ckd_dmrs
      - 100.0 % (73)
      - 100.0 % (92)
@@ -768,12 +772,13 @@ read by the verification, so the points are named by their file, and
 ``build/cov/annotated`` shows them in the source.
 
 * ckd_cmd, 88.2 % of lines. The misses are 21 of the 74 line points of
-  ckd_cmd_regs and 8 of the 65 of ckd_cmd_decode. The toggle figures of the
-  same files show what the tests do not use: the top bits of the ring bases,
-  rings of more than 512 entries, ``SLOT_READY`` values with the top bits
-  set, AXI4-Lite address bits above the 4 KB window and below bit 2, nonzero
-  AxPROT, the top bits of the stream byte counts, and read data bits that are
-  never set.
+  ckd_cmd_regs and 8 of the 65 of ckd_cmd_decode. ``case_large_rings``
+  (2^15-entry rings above 4 GB, slot numbers near the wrap) did not move
+  them, so they are not in the ring size, base or ``SLOT_READY`` paths. The
+  toggle points left in these files are mostly bits that cannot move in this
+  testbench (alignment bits, ring base bits above the 48-bit address,
+  AXI4-Lite address bits outside the 4 KB window, AxPROT) and the top bits of
+  the stream byte counts. The cause of the line misses is not established.
 * ckd_llr, 89.0 % of branches: 6 of the 46 branch points of ckd_llr_demap
   and 7 of the 54 of ckd_llr_report are never taken. The demapper's constellation
   level and gain signals keep some bits constant, so the cases do not reach
@@ -791,11 +796,11 @@ read by the verification, so the points are named by their file, and
   of leading-zero counts in the cases. Without ckd_lzc the library toggles
   96.9 % of its points.
 
-``make coverage`` took 11 minutes 57 s on a shared machine with a load of
-about 25 on eight cores: about 8 minutes for the 74 tests on two jobs and
-nearly 4 minutes for the merge and the annotation. Building the coverage
+``make coverage`` took 14 minutes 12 s on a shared machine with a load of
+about 25 on eight cores: about 10 minutes for the 75 tests on two jobs and
+4 minutes for the merge and the annotation. Building the coverage
 testbench took a further 18 minutes 43 s at that load, against 17 minutes for
-the plain testbench at the same time. The 74 coverage databases take 2.6 GB.
+the plain testbench at the same time. The 75 coverage databases take 2.6 GB.
 
 Results
 -------
