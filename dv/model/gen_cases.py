@@ -2,6 +2,7 @@
 """Write the testbench case folders from the JSON case definitions."""
 
 import argparse
+import itertools
 import json
 import pathlib
 import sys
@@ -130,12 +131,35 @@ def write_grid(memory, job, merged, seed, sequences=None):
             memory.write_i16(job.grid_base[a] + l * job.symbol_stride + 4 * first, values)
 
 
+def expand_sweeps(definition):
+    """Jobs of the definition, then one job per combination of each sweep's field values.
+
+    A sweep holds "fields", a map from field to a list of values; an "allocation" value is
+    a [symbol_start, symbol_count] pair.
+    """
+    jobs = list(definition.get("jobs", []))
+    for sweep in definition.get("sweeps", []):
+        names = list(sweep["fields"])
+        for values in itertools.product(*(sweep["fields"][n] for n in names)):
+            job = dict(sweep.get("job", {}))
+            for name, value in zip(names, values):
+                if name == "allocation":
+                    job["symbol_start"], job["symbol_count"] = value
+                else:
+                    job[name] = value
+            jobs.append(job)
+    return jobs
+
+
 def build_case(definition):
     seed = definition.get("seed", 1)
     defaults = definition.get("defaults", {})
+    definition = dict(definition, jobs=expand_sweeps(definition))
     ring_log2 = max(4, int(np.ceil(np.log2(len(definition["jobs"]) + 1))))
     dring_log2 = definition.get("dring_log2", ring_log2)
     cring_log2 = definition.get("cring_log2", ring_log2)
+    dring_base = int(str(definition.get("dring_base", DRING_BASE)), 0)
+    cring_base = int(str(definition.get("cring_base", CRING_BASE)), 0)
     memory = image.Image()
     grids = Allocator(GRID_BASE)
     llrs = Allocator(LLR_BASE)
@@ -152,12 +176,15 @@ def build_case(definition):
                 sequences = write_sequences(memory, job, seqs, seed * 1000 + index)
             write_grid(memory, job, merged, seed * 1000 + index, sequences)
         slot = index % (1 << dring_log2)
-        memory.write(DRING_BASE + slot * descriptor.DESC_BYTES, descriptor.pack(job))
+        memory.write(dring_base + slot * descriptor.DESC_BYTES, descriptor.pack(job))
         jobs.append(job)
     if len(jobs) > (1 << dring_log2):
         raise ValueError("more jobs than ring entries")
+    if dring_base < cring_base + (descriptor.RECORD_BYTES << cring_log2) and \
+            cring_base < dring_base + (descriptor.DESC_BYTES << dring_log2):
+        raise ValueError("the descriptor ring and the completion ring overlap")
     slot_ready = definition.get("slot_ready", max(j.slot_seq for j in jobs))
-    config = model.Config(DRING_BASE, dring_log2, CRING_BASE, cring_log2, len(jobs), slot_ready,
+    config = model.Config(dring_base, dring_log2, cring_base, cring_log2, len(jobs), slot_ready,
                           model.coefficient_writes(model.coefficient_banks()))
     return memory, config, seed
 
