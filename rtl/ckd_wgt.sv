@@ -57,7 +57,9 @@ module ckd_wgt
   // stage chain: build, ldl, substitutions, out; hop n leaves stage n
   logic [Hops-1:0] hop_valid;
   logic [Hops-1:0] hop_ready;
-  solve_t hop_data[Hops];
+  matrix_t matrix;
+  factor_t factor;
+  result_t result;
   logic [Stages-1:0] stage_busy;
 
   // channel buffer: h of each solve from the build to the forward substitution
@@ -143,7 +145,7 @@ module ckd_wgt
       .tag_i      (tag),
       .out_valid_o(hop_valid[0]),
       .out_ready_i(hop_ready[0]),
-      .out_o      (hop_data[0]),
+      .out_o      (matrix),
       .h_valid_o  (h_write),
       .h_row_o    (h_write_row),
       .h_o        (h_write_data),
@@ -157,10 +159,10 @@ module ckd_wgt
       .job_i      (job_i),
       .in_valid_i (hop_valid[0]),
       .in_ready_o (hop_ready[0]),
-      .in_i       (hop_data[0]),
+      .in_i       (matrix),
       .out_valid_o(hop_valid[1]),
       .out_ready_i(hop_ready[1]),
-      .out_o      (hop_data[1]),
+      .out_o      (factor),
       .busy_o     (stage_busy[1])
   );
 
@@ -171,10 +173,10 @@ module ckd_wgt
       .job_i      (job_i),
       .in_valid_i (hop_valid[1]),
       .in_ready_o (hop_ready[1]),
-      .in_i       (hop_data[1]),
+      .in_i       (factor),
       .out_valid_o(hop_valid[2]),
       .out_ready_i(hop_ready[2]),
-      .out_o      (hop_data[2]),
+      .out_o      (result),
       .h_read_o   (h_read),
       .h_row_o    (h_read_row),
       .h_i        (h_read_data),
@@ -225,7 +227,7 @@ module ckd_wgt
       .job_i          (job_i),
       .in_valid_i     (hop_valid[2]),
       .in_ready_o     (hop_ready[2]),
-      .in_i           (hop_data[2]),
+      .in_i           (result),
       .slope_i        (slope_q),
       .rsrp_i         (rsrp_q),
       .cfo_sum_i      (cfo_sum_q),

@@ -22,7 +22,7 @@ module ckd_wgt_build
     input  tag_t                      tag_i,
     output logic                      out_valid_o,
     input  logic                      out_ready_i,
-    output solve_t                    out_o,
+    output matrix_t                   out_o,
     output logic                      h_valid_o,
     output logic      [          1:0] h_row_o,
     output cplx16_t   [MaxLayers-1:0] h_o,
@@ -31,16 +31,18 @@ module ckd_wgt_build
 
   localparam int unsigned Entries = Size + OffEntries;
   localparam int unsigned ScaleStep = 0;
-  localparam int unsigned ScaleLatency = 3;
-  localparam int unsigned ProductStep = ScaleStep + Size + ScaleLatency;
   localparam int unsigned ProductLatency = 2;
-  localparam int unsigned MaxStep = ProductStep + Entries + ProductLatency + 1;
+  localparam int unsigned ProductStep = ScaleStep + Size;
+  localparam int unsigned SumStep = ProductStep + ProductLatency + 1;
+  localparam int unsigned MaxStep = SumStep + Size;
   localparam int unsigned ExpStep = MaxStep + 1;
   localparam int unsigned NormStep = ExpStep + 1;
-  localparam int unsigned Steps = NormStep + 1;
-  localparam int unsigned StoreStep = ScaleStep + ScaleLatency + Size;
+  localparam int unsigned Steps = NormStep + Entries;
+  localparam int unsigned StoreStep = ScaleStep + ProductLatency + Size;
   localparam int unsigned StepWidth = unsigned'($clog2(Steps + 1));
   localparam int unsigned AWidth = 40;
+  localparam int unsigned GainWidth = ScaleWidth + 1;
+  localparam int unsigned CmulWidth = 16 + GainWidth + 1;
   localparam int unsigned ProductWidth = 33;
   localparam int unsigned HalfWidth = ProductWidth + 1;
   localparam int unsigned ShiftWidth = 7;
@@ -57,20 +59,25 @@ module ckd_wgt_build
     logic signed [HalfWidth-1:0] re;
   } half_t;
 
-  // lower triangle in build order: (0,0) (1,0) (1,1) (2,0) (2,1) (2,2) (3,0) (3,1) (3,2) (3,3)
+  typedef struct packed {
+    logic signed [GainWidth-1:0] im;
+    logic signed [GainWidth-1:0] re;
+  } gain_t;
+
+  // lower triangle, diagonal first so that the exponent is known early:
+  // (0,0) (1,1) (2,2) (3,3) (1,0) (2,0) (2,1) (3,0) (3,1) (3,2)
   localparam logic [Entries-1:0][1:0] RowOf = {
-    2'd3, 2'd3, 2'd3, 2'd3, 2'd2, 2'd2, 2'd2, 2'd1, 2'd1, 2'd0
+    2'd3, 2'd3, 2'd3, 2'd2, 2'd2, 2'd1, 2'd3, 2'd2, 2'd1, 2'd0
   };
   localparam logic [Entries-1:0][1:0] ColOf = {
-    2'd3, 2'd2, 2'd1, 2'd0, 2'd2, 2'd1, 2'd0, 2'd1, 2'd0, 2'd0
+    2'd2, 2'd1, 2'd0, 2'd1, 2'd0, 2'd0, 2'd3, 2'd2, 2'd1, 2'd0
   };
 
   logic load;
   logic run;
   logic [StepWidth-1:0] step;
-  solve_t ctx_q;
+  matrix_t ctx_q;
   cplx16_t [MaxAntennas-1:0] h_q[MaxLayers];
-  cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] hp_q;
   logic [Size-1:0][DiagWidth-1:0] r_diag_q;
   c32_t [OffEntries-1:0] r_off_q;
   logic [ScaleWidth-1:0] scale_q;
@@ -109,7 +116,6 @@ module ckd_wgt_build
   // capture the responses
   always_ff @(posedge clk_i) begin
     if (load) begin
-      hp_q <= chan_i.h;
       for (int unsigned a = 0; a < Size; a++) begin
         r_diag_q[a] <= cov_i.diag[a];
       end
@@ -120,106 +126,97 @@ module ckd_wgt_build
     end
   end
 
-  // h scaled by g, per layer lane
-  for (genvar l = 0; l < MaxLayers; l++) begin : g_scale
-    logic issue;
-    logic [1:0] antenna;
-    logic valid;
-    logic signed [33:0] product_re;
-    logic signed [33:0] product_im;
+  // per layer lane, one complex multiplier first scales h by g in place,
+  // antenna by antenna, then forms the entries of h times h^H
+  logic [3:0] entry_issue;
+  logic [3:0] entry_out;
+  logic scale_issue;
+  logic [1:0] antenna;
+  logic scale_valid;
+  logic [1:0] antenna_out;
+  logic [MaxLayers-1:0][2*ProductWidth-1:0] product;
+
+  assign scale_issue = run && (step < StepWidth'(ScaleStep + Size));
+  assign antenna = 2'(step - StepWidth'(ScaleStep));
+  assign scale_valid = run && (step >= StepWidth'(ScaleStep + ProductLatency)) &&
+      (step < StepWidth'(ScaleStep + ProductLatency + Size));
+  assign antenna_out = 2'(step - StepWidth'(ScaleStep + ProductLatency));
+  assign entry_issue =
+      (step >= StepWidth'(ProductStep) && step < StepWidth'(ProductStep + Entries)) ?
+      4'(step - StepWidth'(ProductStep)) : 4'(Entries - 1);
+  assign entry_out = 4'(step - StepWidth'(SumStep));
+
+  for (genvar l = 0; l < MaxLayers; l++) begin : g_lane
+    cplx16_t operand_a;
+    gain_t operand_b;
+    logic [2*CmulWidth-1:0] cmul_out;
+    logic signed [CmulWidth-1:0] cmul_re;
+    logic signed [CmulWidth-1:0] cmul_im;
     logic signed [15:0] scaled_re;
     logic signed [15:0] scaled_im;
-    logic [1:0] antenna_out;
 
-    assign issue = run && (step < StepWidth'(ScaleStep + Size)) && job_i.layer_enable[l] &&
-        job_i.antenna_enable[antenna];
-    assign antenna = step[1:0];
-    assign antenna_out = 2'(step - StepWidth'(ScaleLatency));
-    assign valid = run && (step >= StepWidth'(ScaleStep + ScaleLatency)) &&
-        (step < StepWidth'(ScaleStep + ScaleLatency + Size)) && job_i.layer_enable[l];
+    always_comb begin
+      if (scale_issue) begin
+        operand_a = h_q[l][antenna];
+        operand_b.re = GainWidth'({1'b0, scale_q});
+        operand_b.im = '0;
+      end else begin
+        operand_a = h_q[l][RowOf[entry_issue]];
+        operand_b.re = GainWidth'(h_q[l][ColOf[entry_issue]].i);
+        operand_b.im = GainWidth'(h_q[l][ColOf[entry_issue]].q);
+      end
+    end
 
-    ckd_wgt_mul #(
-        .AWidth(16),
-        .BWidth(18)
-    ) u_re (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(flush_i),
-        .valid_i(issue),
-        .a_i    (hp_q[l][antenna].i),
-        .b_i    ({1'b0, scale_q}),
-        .p_o    (product_re)
+    ckd_cmul #(
+        .AWidth  (16),
+        .BWidth  (GainWidth),
+        .OutWidth(CmulWidth),
+        .Shift   (0)
+    ) u_cmul (
+        .clk_i (clk_i),
+        .en_i  (run && job_i.layer_enable[l]),
+        .conj_i(1'b1),
+        .a_i   (operand_a),
+        .b_i   (operand_b),
+        .p_o   (cmul_out)
     );
 
-    ckd_wgt_mul #(
-        .AWidth(16),
-        .BWidth(18)
-    ) u_im (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(flush_i),
-        .valid_i(issue),
-        .a_i    (hp_q[l][antenna].q),
-        .b_i    ({1'b0, scale_q}),
-        .p_o    (product_im)
-    );
+    assign cmul_re = $signed(cmul_out[CmulWidth-1:0]);
+    assign cmul_im = $signed(cmul_out[2*CmulWidth-1:CmulWidth]);
+    assign product[l] = {ProductWidth'(cmul_im), ProductWidth'(cmul_re)};
 
     ckd_wgt_shift #(
-        .InWidth   (34),
+        .InWidth   (CmulWidth),
         .OutWidth  (16),
         .ShiftWidth(6),
         .MaxLeft   (0)
     ) u_round_re (
-        .value_i(product_re),
+        .value_i(cmul_re),
         .shift_i(6'sd15),
         .value_o(scaled_re)
     );
 
     ckd_wgt_shift #(
-        .InWidth   (34),
+        .InWidth   (CmulWidth),
         .OutWidth  (16),
         .ShiftWidth(6),
         .MaxLeft   (0)
     ) u_round_im (
-        .value_i(product_im),
+        .value_i(cmul_im),
         .shift_i(6'sd15),
         .value_o(scaled_im)
     );
 
     always_ff @(posedge clk_i) begin
       if (load) begin
-        h_q[l] <= '0;
-      end else if (valid && job_i.antenna_enable[antenna_out]) begin
+        for (int unsigned a = 0; a < MaxAntennas; a++) begin
+          h_q[l][a] <= (job_i.layer_enable[l] && job_i.antenna_enable[a]) ? chan_i.h[l][a] : '0;
+        end
+      end else if (scale_valid && job_i.layer_enable[l] && job_i.antenna_enable[antenna_out]) begin
         h_q[l][antenna_out].i <= scaled_re;
         h_q[l][antenna_out].q <= scaled_im;
       end
     end
-  end
-
-  // h times h^H, one product per layer lane and entry
-  logic [MaxLayers-1:0][2*ProductWidth-1:0] product;
-  logic [3:0] entry_issue;
-  logic [3:0] entry_out;
-
-  assign entry_issue =
-      (step >= StepWidth'(ProductStep) && step < StepWidth'(ProductStep + Entries)) ?
-      4'(step - StepWidth'(ProductStep)) : 4'(Entries - 1);
-  assign entry_out = 4'(step - StepWidth'(ProductStep + ProductLatency + 1));
-
-  for (genvar l = 0; l < MaxLayers; l++) begin : g_product
-    ckd_cmul #(
-        .AWidth  (16),
-        .BWidth  (16),
-        .OutWidth(ProductWidth),
-        .Shift   (0)
-    ) u_cmul (
-        .clk_i (clk_i),
-        .en_i  (run && job_i.layer_enable[l]),
-        .conj_i(1'b1),
-        .a_i   (h_q[l][RowOf[entry_issue]]),
-        .b_i   (h_q[l][ColOf[entry_issue]]),
-        .p_o   (product[l])
-    );
   end
 
   // disabled layer lanes are cut at the adder inputs
@@ -279,8 +276,7 @@ module ckd_wgt_build
   end
 
   always_ff @(posedge clk_i) begin
-    if (run && step >= StepWidth'(ProductStep + ProductLatency + 1) &&
-        step < StepWidth'(ProductStep + ProductLatency + 1 + Entries)) begin
+    if (run && step >= StepWidth'(SumStep) && step < StepWidth'(SumStep + Entries)) begin
       a_q[entry_out].re <= AWidth'(half_q[0].re) + AWidth'(half_q[1].re) + (AWidth'(r_re) <<< 6);
       a_q[entry_out].im <= (row_out == col_out) ? '0 :
           AWidth'(half_q[0].im) + AWidth'(half_q[1].im) + (AWidth'(r_im) <<< 6);
@@ -292,8 +288,8 @@ module ckd_wgt_build
     if (run && step == StepWidth'(MaxStep)) begin
       logic [AWidth-1:0] upper;
       logic [AWidth-1:0] lower;
-      upper = (a_q[0].re > a_q[2].re) ? a_q[0].re : a_q[2].re;
-      lower = (a_q[5].re > a_q[9].re) ? a_q[5].re : a_q[9].re;
+      upper = (a_q[0].re > a_q[1].re) ? a_q[0].re : a_q[1].re;
+      lower = (a_q[2].re > a_q[3].re) ? a_q[2].re : a_q[3].re;
       largest_q <= (upper > lower) ? upper : lower;
     end
   end
@@ -313,56 +309,50 @@ module ckd_wgt_build
     end
   end
 
-  // lower triangle of A scaled by 2^-2t
-  logic [Entries-1:0][DiagWidth-1:0] norm_re;
-  logic [Entries-1:0][DiagWidth-1:0] norm_im;
+  // lower triangle of A scaled by 2^-2t, one entry per step
+  logic [3:0] norm_entry;
+  logic norm_valid;
+  logic [DiagWidth-1:0] norm_re;
+  logic [DiagWidth-1:0] norm_im;
 
-  for (genvar n = 0; n < Entries; n++) begin : g_norm
-    ckd_wgt_shift #(
-        .InWidth   (AWidth),
-        .OutWidth  (DiagWidth),
-        .ShiftWidth(ShiftWidth),
-        .MaxLeft   (MaxLeft)
-    ) u_re (
-        .value_i(a_q[n].re),
-        .shift_i(ShiftWidth'(t_q) <<< 1),
-        .value_o(norm_re[n])
-    );
+  assign norm_entry = 4'(step - StepWidth'(NormStep));
+  assign norm_valid = run && (step >= StepWidth'(NormStep));
 
-    ckd_wgt_shift #(
-        .InWidth   (AWidth),
-        .OutWidth  (DiagWidth),
-        .ShiftWidth(ShiftWidth),
-        .MaxLeft   (MaxLeft)
-    ) u_im (
-        .value_i(a_q[n].im),
-        .shift_i(ShiftWidth'(t_q) <<< 1),
-        .value_o(norm_im[n])
-    );
-  end
+  ckd_wgt_shift #(
+      .InWidth   (AWidth),
+      .OutWidth  (DiagWidth),
+      .ShiftWidth(ShiftWidth),
+      .MaxLeft   (MaxLeft)
+  ) u_norm_re (
+      .value_i(a_q[norm_entry].re),
+      .shift_i(ShiftWidth'(t_q) <<< 1),
+      .value_o(norm_re)
+  );
+
+  ckd_wgt_shift #(
+      .InWidth   (AWidth),
+      .OutWidth  (DiagWidth),
+      .ShiftWidth(ShiftWidth),
+      .MaxLeft   (MaxLeft)
+  ) u_norm_im (
+      .value_i(a_q[norm_entry].im),
+      .shift_i(ShiftWidth'(t_q) <<< 1),
+      .value_o(norm_im)
+  );
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      ctx_q.tag <= tag_i;
-      ctx_q.h   <= '0;
+      ctx_q.pass.tag <= tag_i;
       for (int unsigned l = 0; l < MaxLayers; l++) begin
-        ctx_q.cfo[l] <= job_i.layer_enable[l] ? chan_i.cfo[l] : '0;
+        ctx_q.pass.cfo[l] <= job_i.layer_enable[l] ? chan_i.cfo[l] : '0;
       end
-      ctx_q.lq <= '0;
-      ctx_q.y <= '0;
-      ctx_q.b <= '0;
-      ctx_q.zq <= '0;
-      ctx_q.xq <= '0;
-      ctx_q.beta <= '0;
-    end else if (run && step == StepWidth'(NormStep)) begin
-      ctx_q.t <= t_q;
-      for (int unsigned n = 0; n < Entries; n++) begin
-        if (RowOf[n] == ColOf[n]) begin
-          ctx_q.diag[RowOf[n]] <= norm_re[n];
-        end else begin
-          ctx_q.off[off_index(RowOf[n], ColOf[n])].re <= norm_re[n];
-          ctx_q.off[off_index(RowOf[n], ColOf[n])].im <= norm_im[n];
-        end
+    end else if (norm_valid) begin
+      ctx_q.pass.t <= t_q;
+      if (RowOf[norm_entry] == ColOf[norm_entry]) begin
+        ctx_q.diag[RowOf[norm_entry]] <= norm_re;
+      end else begin
+        ctx_q.off[off_index(RowOf[norm_entry], ColOf[norm_entry])].re <= norm_re;
+        ctx_q.off[off_index(RowOf[norm_entry], ColOf[norm_entry])].im <= norm_im;
       end
     end
   end
@@ -391,8 +381,7 @@ module ckd_wgt_build
 
   disabled_antenna_contributes_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run && step >= StepWidth'(ProductStep + ProductLatency + 1) &&
-    step < StepWidth'(ProductStep + ProductLatency + 1 + Entries) &&
+    run && step >= StepWidth'(SumStep) && step < StepWidth'(SumStep + Entries) &&
     !(job_i.antenna_enable[row_out] && job_i.antenna_enable[col_out]) |->
       half_q[0] == '0 && half_q[1] == '0 && r_re == '0 && r_im == '0)
   else $error("ckd_wgt_build: a disabled antenna reached the sum");
@@ -400,12 +389,12 @@ module ckd_wgt_build
   diagonal_not_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     run && step == StepWidth'(MaxStep) |->
-      !a_q[0].re[AWidth-1] && !a_q[2].re[AWidth-1] && !a_q[5].re[AWidth-1] && !a_q[9].re[AWidth-1])
+      !a_q[0].re[AWidth-1] && !a_q[1].re[AWidth-1] && !a_q[2].re[AWidth-1] && !a_q[3].re[AWidth-1])
   else $error("ckd_wgt_build: negative diagonal");
 
   exponent_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run && step == StepWidth'(NormStep) |-> t_q >= -NormWidth'(15) && t_q <= NormWidth'(4))
+    norm_valid |-> t_q >= -NormWidth'(15) && t_q <= NormWidth'(4))
   else $error("ckd_wgt_build: normalisation exponent out of range");
 
   input_held :

@@ -3,23 +3,20 @@ module ckd_wgt_ldl
   import ckd_wgt_pkg::*;
   import ckd_wgt_ldl_pkg::*;
 (
-    input  logic   clk_i,
-    input  logic   rst_ni,
-    input  logic   flush_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
     // only the fields of this stage are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_t   job_i,
+    input job_t job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic   in_valid_i,
-    output logic   in_ready_o,
-    // only the matrix and the fields that pass through are taken
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  solve_t in_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic   out_valid_o,
-    input  logic   out_ready_i,
-    output solve_t out_o,
-    output logic   busy_o
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input matrix_t in_i,
+    output logic out_valid_o,
+    input logic out_ready_i,
+    output factor_t out_o,
+    output logic busy_o
 );
 
   localparam int unsigned StepWidth = unsigned'($clog2(LdlSteps));
@@ -41,13 +38,6 @@ module ckd_wgt_ldl
   localparam int unsigned ColumnWidth = DiagWidth + RecipWidth + 1;
   localparam int unsigned SchurWidth = LWidth + DiagWidth + 1;
   localparam int unsigned RoundedWidth = SchurWidth - 6;
-
-  // fields that only pass through
-  typedef struct packed {
-    tag_t tag;
-    phase16_t [MaxLayers-1:0] cfo;
-    logic signed [NormWidth-1:0] t;
-  } pass_t;
 
   typedef struct packed {
     logic valid;
@@ -102,12 +92,7 @@ module ckd_wgt_ldl
   assign busy_o = running;
 
   always_comb begin
-    out_o = '0;
-    out_o.tag = pass_q[oldest].tag;
-    out_o.cfo = pass_q[oldest].cfo;
-    out_o.t = pass_q[oldest].t;
-    out_o.diag = diag_q[oldest];
-    out_o.off = off_q[oldest];
+    out_o.pass = pass_q[oldest];
     out_o.lq = lq_q[oldest];
     out_o.y = y_q[oldest];
     out_o.b = b_q[oldest];
@@ -129,7 +114,7 @@ module ckd_wgt_ldl
       head_q <= entering;
       full_q[entering] <= in_valid_i;
       if (in_valid_i) begin
-        last_in_q <= in_i.tag.last_prb && in_i.tag.last_segment;
+        last_in_q <= in_i.pass.tag.last_prb && in_i.pass.tag.last_segment;
       end
     end else if (running && !frame_end) begin
       step_q <= step_q + 1'b1;
@@ -433,9 +418,7 @@ module ckd_wgt_ldl
 
   always_ff @(posedge clk_i) begin
     if (advance && in_valid_i) begin
-      pass_q[entering].tag <= in_i.tag;
-      pass_q[entering].cfo <= in_i.cfo;
-      pass_q[entering].t <= in_i.t;
+      pass_q[entering] <= in_i.pass;
       diag_q[entering] <= in_i.diag;
       off_q[entering] <= in_i.off;
       lq_q[entering] <= '0;

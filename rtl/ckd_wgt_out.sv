@@ -13,10 +13,7 @@ module ckd_wgt_out
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           in_valid_i,
     output logic                           in_ready_o,
-    // the factor and matrix state of the solve end here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  solve_t                         in_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  result_t                        in_i,
     input  slope_t                         slope_i,
     input  logic     [MaxLayers-1:0][47:0] rsrp_i,
     input  logic     [MaxLayers-1:0][31:0] cfo_sum_i,
@@ -49,9 +46,7 @@ module ckd_wgt_out
   logic result_valid;
   logic result_busy;
   logic release_result;
-  tag_t tag_q;
-  phase16_t [MaxLayers-1:0] cfo_q;
-  logic signed [NormWidth-1:0] t_q;
+  pass_t pass_q;
   c40_t [MaxAntennas-1:0][MaxLayers-1:0] xq_q;
   logic [MaxLayers-1:0][BetaWidth-1:0] beta_q;
   logic header_q;
@@ -77,10 +72,8 @@ module ckd_wgt_out
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      tag_q <= in_i.tag;
-      cfo_q <= in_i.cfo;
-      t_q <= in_i.t;
-      xq_q <= in_i.xq;
+      pass_q <= in_i.pass;
+      xq_q   <= in_i.xq;
       beta_q <= in_i.beta;
     end
   end
@@ -97,124 +90,144 @@ module ckd_wgt_out
   logic [MaxLayers-1:0] beta_zero_q;
   logic [MaxLayers-1:0][SinrWidth-1:0] sinr_q;
 
-  for (genvar l = 0; l < MaxLayers; l++) begin : g_lane
-    logic [XWidth-1:0] magnitude;
-    logic mag_zero;
-    logic beta_zero;
-    logic [MagLzcWidth-1:0] mag_leading;
-    logic [BetaLzcWidth-1:0] om_leading;
-    logic [BetaLzcWidth-1:0] beta_leading;
-    logic [BetaWidth:0] om;
-    logic [BetaWidth:0] beta_wide;
-    logic [PivotExpWidth-1:0] mag_bits;
-    logic [BetaLzcWidth-1:0] om_bits;
-    logic [BetaLzcWidth-1:0] beta_bits;
+  // one layer per step: exponents at steps 0 to 3, rounding at 1 to 4, saturation at 2 to 5
+  logic norm_issue;
+  logic [1:0] norm_layer;
+  logic round_issue;
+  logic [1:0] round_layer;
+  logic saturate_issue;
+  logic [1:0] saturate_layer;
+  logic [XWidth-1:0] magnitude;
+  logic mag_zero;
+  logic beta_zero;
+  logic [MagLzcWidth-1:0] mag_leading;
+  logic [BetaLzcWidth-1:0] om_leading;
+  logic [BetaLzcWidth-1:0] beta_leading;
+  logic [BetaWidth:0] om;
+  logic [BetaWidth:0] beta_wide;
+  logic [PivotExpWidth-1:0] mag_bits;
+  logic [BetaLzcWidth-1:0] om_bits;
+  logic [BetaLzcWidth-1:0] beta_bits;
 
-    always_comb begin
-      magnitude = '0;
+  assign norm_layer = 2'(step - StepWidth'(NormStep));
+  assign norm_issue = run && (step < StepWidth'(NormStep + MaxLayers)) &&
+      job_i.layer_enable[norm_layer];
+  assign round_layer = 2'(step - StepWidth'(WeightStep));
+  assign round_issue = run && (step >= StepWidth'(WeightStep)) &&
+      (step < StepWidth'(WeightStep + MaxLayers));
+  assign saturate_layer = 2'(step - StepWidth'(WeightStep + 1));
+  assign saturate_issue = run && (step >= StepWidth'(WeightStep + 1)) &&
+      (step < StepWidth'(WeightStep + 1 + MaxLayers)) && job_i.layer_enable[saturate_layer];
+
+  always_comb begin
+    magnitude = '0;
+    for (int unsigned a = 0; a < MaxAntennas; a++) begin
+      magnitude |= (xq_q[a][norm_layer].re < 0) ? XWidth'(-xq_q[a][norm_layer].re) :
+          xq_q[a][norm_layer].re;
+      magnitude |= (xq_q[a][norm_layer].im < 0) ? XWidth'(-xq_q[a][norm_layer].im) :
+          xq_q[a][norm_layer].im;
+    end
+  end
+
+  assign om = (BetaWidth + 1)'(1 << BetaWidth) - (BetaWidth + 1)'(beta_q[norm_layer]);
+  assign beta_wide = (BetaWidth + 1)'(beta_q[norm_layer]);
+
+  ckd_lzc #(
+      .Width(XWidth)
+  ) u_mag_lzc (
+      .value_i(magnitude),
+      .count_o(mag_leading),
+      .zero_o (mag_zero)
+  );
+
+  // 1 - beta is at least one lsb, so its zero flag is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  ckd_lzc #(
+      .Width(BetaWidth + 1)
+  ) u_om_lzc (
+      .value_i(om),
+      .count_o(om_leading),
+      .zero_o ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  ckd_lzc #(
+      .Width(BetaWidth + 1)
+  ) u_beta_lzc (
+      .value_i(beta_wide),
+      .count_o(beta_leading),
+      .zero_o (beta_zero)
+  );
+
+  assign mag_bits  = PivotExpWidth'(XWidth) - PivotExpWidth'(mag_leading);
+  assign om_bits   = BetaLzcWidth'(BetaWidth + 1) - om_leading;
+  assign beta_bits = BetaLzcWidth'(BetaWidth + 1) - beta_leading;
+
+  always_ff @(posedge clk_i) begin
+    if (norm_issue) begin
+      sh_q[norm_layer] <= (mag_zero || mag_bits <= PivotExpWidth'(15)) ? '0 :
+          mag_bits - PivotExpWidth'(15);
+      beta_zero_q[norm_layer] <= beta_zero;
+      sinr_shift_q[norm_layer] <= ShiftWidth'(7) + ShiftWidth'(om_bits);
+      bb_q[norm_layer] <= beta_bits;
+      mo_q[norm_layer] <= 16'((om << (BetaLzcWidth'(BetaWidth + 1) - om_bits)) >>
+                              (BetaWidth + 1 - 16));
+      mb_q[norm_layer] <= 16'((beta_wide << (BetaLzcWidth'(BetaWidth + 1) - beta_bits)) >>
+                              (BetaWidth + 1 - 16));
+    end
+  end
+
+  // weights as 16-bit mantissas, W = X^H
+  logic signed [16:0] rounded_re  [MaxAntennas];
+  logic signed [16:0] rounded_im  [MaxAntennas];
+  logic signed [16:0] rounded_re_q[MaxAntennas];
+  logic signed [16:0] rounded_im_q[MaxAntennas];
+
+  for (genvar a = 0; a < MaxAntennas; a++) begin : g_antenna
+    ckd_wgt_shift #(
+        .InWidth   (XWidth),
+        .OutWidth  (17),
+        .ShiftWidth(ShiftWidth),
+        .MaxLeft   (0)
+    ) u_re (
+        .value_i(xq_q[a][round_layer].re),
+        .shift_i({1'b0, sh_q[round_layer]}),
+        .value_o(rounded_re[a])
+    );
+
+    ckd_wgt_shift #(
+        .InWidth   (XWidth),
+        .OutWidth  (17),
+        .ShiftWidth(ShiftWidth),
+        .MaxLeft   (0)
+    ) u_im (
+        .value_i(xq_q[a][round_layer].im),
+        .shift_i({1'b0, sh_q[round_layer]}),
+        .value_o(rounded_im[a])
+    );
+  end
+
+  // the conjugate is saturated one step after the rounding
+  always_ff @(posedge clk_i) begin
+    if (round_issue && job_i.layer_enable[round_layer]) begin
+      rounded_re_q <= rounded_re;
+      rounded_im_q <= rounded_im;
+    end
+    if (saturate_issue) begin
       for (int unsigned a = 0; a < MaxAntennas; a++) begin
-        magnitude |= (xq_q[a][l].re < 0) ? XWidth'(-xq_q[a][l].re) : xq_q[a][l].re;
-        magnitude |= (xq_q[a][l].im < 0) ? XWidth'(-xq_q[a][l].im) : xq_q[a][l].im;
+        w_q[saturate_layer][a].i <= (rounded_re_q[a] > 17'sd32767) ? 16'sd32767 :
+            (rounded_re_q[a] < -17'sd32768) ? -16'sd32768 : rounded_re_q[a][15:0];
+        w_q[saturate_layer][a].q <= (rounded_im_q[a] < -17'sd32767) ? 16'sd32767 :
+            (rounded_im_q[a] > 17'sd32768) ? -16'sd32768 : 16'(-rounded_im_q[a]);
       end
     end
+  end
 
-    assign om = (BetaWidth + 1)'(1 << BetaWidth) - (BetaWidth + 1)'(beta_q[l]);
-    assign beta_wide = (BetaWidth + 1)'(beta_q[l]);
-
-    ckd_lzc #(
-        .Width(XWidth)
-    ) u_mag_lzc (
-        .value_i(magnitude),
-        .count_o(mag_leading),
-        .zero_o (mag_zero)
-    );
-
-    // 1 - beta is at least one lsb, so its zero flag is not needed
-    /* verilator lint_off PINCONNECTEMPTY */
-    ckd_lzc #(
-        .Width(BetaWidth + 1)
-    ) u_om_lzc (
-        .value_i(om),
-        .count_o(om_leading),
-        .zero_o ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    ckd_lzc #(
-        .Width(BetaWidth + 1)
-    ) u_beta_lzc (
-        .value_i(beta_wide),
-        .count_o(beta_leading),
-        .zero_o (beta_zero)
-    );
-
-    assign mag_bits  = PivotExpWidth'(XWidth) - PivotExpWidth'(mag_leading);
-    assign om_bits   = BetaLzcWidth'(BetaWidth + 1) - om_leading;
-    assign beta_bits = BetaLzcWidth'(BetaWidth + 1) - beta_leading;
-
-    always_ff @(posedge clk_i) begin
-      if (run && job_i.layer_enable[l] && step == StepWidth'(NormStep)) begin
-        sh_q[l] <= (mag_zero || mag_bits <= PivotExpWidth'(15)) ? '0 :
-            mag_bits - PivotExpWidth'(15);
-        beta_zero_q[l] <= beta_zero;
-        sinr_shift_q[l] <= ShiftWidth'(7) + ShiftWidth'(om_bits);
-        bb_q[l] <= beta_bits;
-        mo_q[l] <= 16'((om << (BetaLzcWidth'(BetaWidth + 1) - om_bits)) >> (BetaWidth + 1 - 16));
-        mb_q[l] <= 16'((beta_wide << (BetaLzcWidth'(BetaWidth + 1) - beta_bits)) >>
-                       (BetaWidth + 1 - 16));
-      end
-    end
-
-    // weights as 16-bit mantissas, W = X^H
-    for (genvar a = 0; a < MaxAntennas; a++) begin : g_antenna
-      logic signed [16:0] rounded_re;
-      logic signed [16:0] rounded_im;
-
-      ckd_wgt_shift #(
-          .InWidth   (XWidth),
-          .OutWidth  (17),
-          .ShiftWidth(ShiftWidth),
-          .MaxLeft   (0)
-      ) u_re (
-          .value_i(xq_q[a][l].re),
-          .shift_i({1'b0, sh_q[l]}),
-          .value_o(rounded_re)
-      );
-
-      ckd_wgt_shift #(
-          .InWidth   (XWidth),
-          .OutWidth  (17),
-          .ShiftWidth(ShiftWidth),
-          .MaxLeft   (0)
-      ) u_im (
-          .value_i(xq_q[a][l].im),
-          .shift_i({1'b0, sh_q[l]}),
-          .value_o(rounded_im)
-      );
-
-      logic signed [16:0] rounded_re_q;
-      logic signed [16:0] rounded_im_q;
-
-      // the conjugate is saturated one step after the rounding
-      always_ff @(posedge clk_i) begin
-        if (run && job_i.layer_enable[l] && step == StepWidth'(WeightStep)) begin
-          rounded_re_q <= rounded_re;
-          rounded_im_q <= rounded_im;
-        end
-        if (run && job_i.layer_enable[l] && step == StepWidth'(WeightStep + 1)) begin
-          w_q[l][a].i <= (rounded_re_q > 17'sd32767) ? 16'sd32767 :
-              (rounded_re_q < -17'sd32768) ? -16'sd32768 : rounded_re_q[15:0];
-          w_q[l][a].q <= (rounded_im_q < -17'sd32767) ? 16'sd32767 :
-              (rounded_im_q > 17'sd32768) ? -16'sd32768 : 16'(-rounded_im_q);
-        end
-      end
-    end
-
-    // an unused layer gets zero, so its exponent never keeps a value from before the first job
-    always_ff @(posedge clk_i) begin
-      if (run && step == StepWidth'(WeightStep)) begin
-        e_q[l] <= job_i.layer_enable[l] ? 6'(7'sd40 + 7'(t_q) - 7'(sh_q[l])) : '0;
-      end
+  // an unused layer gets zero, so its exponent never keeps a value from before the first job
+  always_ff @(posedge clk_i) begin
+    if (round_issue) begin
+      e_q[round_layer] <= job_i.layer_enable[round_layer] ?
+          6'(7'sd40 + 7'(pass_q.t) - 7'(sh_q[round_layer])) : '0;
     end
   end
 
@@ -311,7 +324,7 @@ module ckd_wgt_out
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
-      .start_i      (prb_accept && tag_q.last_prb && job_i.dfts),
+      .start_i      (prb_accept && pass_q.tag.last_prb && job_i.dfts),
       .beta_sum_i   (beta_sum_q + BetaSumWidth'(beta_q[0])),
       .prb_count_i  (job_i.prb_count),
       .done_o       (mean_done),
@@ -343,8 +356,8 @@ module ckd_wgt_out
       header_q  <= 1'b0;
       bank_ok_q <= 1'b0;
     end else begin
-      bank_ok_q <= !bank_busy_i[tag_q.bank];
-      if (prb_accept && tag_q.last_prb) begin
+      bank_ok_q <= !bank_busy_i[pass_q.tag.bank];
+      if (prb_accept && pass_q.tag.last_prb) begin
         header_q <= 1'b1;
       end else if (header_accept) begin
         header_q <= 1'b0;
@@ -369,18 +382,18 @@ module ckd_wgt_out
   end
 
   assign weights_valid_o = result_valid &&
-      (header_q ? (!job_i.dfts || mean_done) : (!tag_q.first || bank_ok_q));
+      (header_q ? (!job_i.dfts || mean_done) : (!pass_q.tag.first || bank_ok_q));
   assign prb_accept = weights_valid_o && weights_ready_i && !header_q;
   assign header_accept = weights_valid_o && weights_ready_i && header_q;
-  assign release_result = (prb_accept && !tag_q.last_prb) || header_accept;
+  assign release_result = (prb_accept && !pass_q.tag.last_prb) || header_accept;
 
   always_comb begin
     weights_o = '0;
-    weights_o.bank = tag_q.bank;
+    weights_o.bank = pass_q.tag.bank;
     if (header_q) begin
       weights_o.header = 1'b1;
       weights_o.slope = slope_i;
-      weights_o.position_time2 = job_i.position_time2[tag_q.position];
+      weights_o.position_time2 = job_i.position_time2[pass_q.tag.position];
       for (int unsigned l = 0; l < MaxLayers; l++) begin
         if (job_i.layer_enable[l]) begin
           weights_o.sums.rsrp[l] = rsrp_i[l];
@@ -394,9 +407,9 @@ module ckd_wgt_out
         weights_o.sinr[0] = mean_sinr;
         weights_o.sums.sinr[0] = sinr_sum_q[0] + mean_total;
       end
-      weights_o.last = tag_q.last_segment;
+      weights_o.last = pass_q.tag.last_segment;
     end else begin
-      weights_o.prb = tag_q.prb;
+      weights_o.prb = pass_q.tag.prb;
       for (int unsigned l = 0; l < MaxLayers; l++) begin
         if (job_i.layer_enable[l]) begin
           weights_o.w[l] = w_q[l];
@@ -404,7 +417,7 @@ module ckd_wgt_out
           weights_o.inv_beta[l] = ib_q[l];
           weights_o.inv_beta_exp[l] = beta_zero_q[l] ? 6'd1 : 6'(bb_q[l]);
           weights_o.sinr[l] = sinr_q[l];
-          weights_o.cfo[l] = cfo_q[l];
+          weights_o.cfo[l] = pass_q.cfo[l];
         end
       end
     end
@@ -426,7 +439,7 @@ module ckd_wgt_out
 
   exponent_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run && step == StepWidth'(WeightStep + 1) |->
+    run && step == StepWidth'(WeightStep + MaxLayers) |->
       (e_q[0] <= 6'd44) && (e_q[1] <= 6'd44) && (e_q[2] <= 6'd44) && (e_q[3] <= 6'd44))
   else $error("ckd_wgt_out: weight exponent out of range");
 `endif

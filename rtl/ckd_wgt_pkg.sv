@@ -47,22 +47,35 @@ package ckd_wgt_pkg;
     logic last_segment;
   } tag_t;
 
-  // state of one solve as it moves down the stages, with the strictly lower
-  // triangle kept in the order (1,0) (2,0) (3,0) (2,1) (3,1) (3,2)
+  // fields that ride with a solve through every stage
   typedef struct packed {
     tag_t tag;
     phase16_t [MaxLayers-1:0] cfo;
-    cplx16_t [MaxAntennas-1:0][MaxLayers-1:0] h;
     logic signed [NormWidth-1:0] t;
+  } pass_t;
+
+  // build to ldl: the normalised matrix, with the strictly lower triangle
+  // kept in the order (1,0) (2,0) (3,0) (2,1) (3,1) (3,2)
+  typedef struct packed {
+    pass_t pass;
     logic [Size-1:0][DiagWidth-1:0] diag;
     c32_t [OffEntries-1:0] off;
+  } matrix_t;
+
+  // ldl to substitutions: the factor
+  typedef struct packed {
+    pass_t pass;
     c24_t [OffEntries-1:0] lq;
     logic [Size-1:0][RecipWidth-1:0] y;
     logic [Size-1:0][PivotExpWidth-1:0] b;
-    c26_t [MaxAntennas-1:0][MaxLayers-1:0] zq;
+  } factor_t;
+
+  // substitutions to out: X and the bias of each layer
+  typedef struct packed {
+    pass_t pass;
     c40_t [MaxAntennas-1:0][MaxLayers-1:0] xq;
     logic [MaxLayers-1:0][BetaWidth-1:0] beta;
-  } solve_t;
+  } result_t;
 
   // index of (i, j), i > j, in the lower triangle order above
   function automatic logic [2:0] off_index(logic [1:0] i, logic [1:0] j);

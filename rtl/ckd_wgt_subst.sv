@@ -11,10 +11,10 @@ module ckd_wgt_subst
     /* verilator lint_on UNUSEDSIGNAL */
     input logic in_valid_i,
     output logic in_ready_o,
-    input solve_t in_i,
+    input factor_t in_i,
     output logic out_valid_o,
     input logic out_ready_i,
-    output solve_t out_o,
+    output result_t out_o,
     output logic h_read_o,
     output logic [1:0] h_row_o,
     input cplx16_t [MaxLayers-1:0] h_i,
@@ -82,9 +82,11 @@ module ckd_wgt_subst
   logic advance;
   logic run_forward;
   logic run_back;
-  solve_t forward_q;
-  solve_t back_q;
-  solve_t forward_out;
+  factor_t forward_q;
+  pass_t back_pass_q;
+  c24_t [OffEntries-1:0] back_lq_q;
+  logic [Size-1:0][RecipWidth-1:0] back_y_q;
+  c26_t [MaxAntennas-1:0][MaxLayers-1:0] back_zq_q;
   c26_t [MaxAntennas-1:0] zq_q[MaxLayers];
   c40_t [MaxAntennas-1:0] xq_q[MaxLayers];
   logic [BetaWidth-1:0] beta_q[MaxLayers];
@@ -104,7 +106,7 @@ module ckd_wgt_subst
   assign running = forward_full_q || back_full_q;
   assign frame_end = running && (step_q == StepWidth'(Steps - 1));
   assign wait_input = forward_full_q && !in_valid_i &&
-      !(forward_q.tag.last_prb && forward_q.tag.last_segment);
+      !(forward_q.pass.tag.last_prb && forward_q.pass.tag.last_segment);
   assign frame_go = frame_end && !wait_input;
   assign advance = !running || (frame_go && (!back_full_q || out_ready_i));
   assign in_ready_o = advance;
@@ -172,7 +174,7 @@ module ckd_wgt_subst
   assign h_load = run_forward && (step_q >= StepWidth'(HLatency)) &&
       (step_q < StepWidth'(HLatency + Size));
   assign h_load_row = 2'(step_q - StepWidth'(HLatency));
-  assign up_shift = ShiftWidth'(8) - ShiftWidth'(forward_q.t);
+  assign up_shift = ShiftWidth'(8) - ShiftWidth'(forward_q.pass.t);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,7 +199,14 @@ module ckd_wgt_subst
   always_ff @(posedge clk_i) begin
     if (advance) begin
       forward_q <= in_i;
-      back_q <= forward_out;
+      back_pass_q <= forward_q.pass;
+      back_lq_q <= forward_q.lq;
+      back_y_q <= forward_q.y;
+      for (int unsigned a = 0; a < MaxAntennas; a++) begin
+        for (int unsigned l = 0; l < MaxLayers; l++) begin
+          back_zq_q[a][l] <= zq_q[l][a];
+        end
+      end
       for (int unsigned k = 0; k < Size; k++) begin
         forward_shift_q[k] <= row_shift(in_i.b[k]);
         back_shift_q[k] <= forward_shift_q[k];
@@ -262,7 +271,7 @@ module ckd_wgt_subst
       if (issue.back) begin
         operand_re = xq_q[l][issue.col].re;
         operand_im = xq_q[l][issue.col].im;
-        lq = back_q.lq[off_index(issue.col, issue.row)];
+        lq = back_lq_q[off_index(issue.col, issue.row)];
       end else begin
         operand_re = OperandWidth'(zq_q[l][issue.col].re);
         operand_im = OperandWidth'(zq_q[l][issue.col].im);
@@ -390,16 +399,16 @@ module ckd_wgt_subst
     c26_t zq_diag;
     c26_t zq_square;
 
-    assign zq_diag = back_q.zq[diag_row][l];
-    assign zq_square = back_q.zq[square_row][l];
+    assign zq_diag = back_zq_q[diag_row][l];
+    assign zq_square = back_zq_q[square_row][l];
     assign pair_issue = (diag_issue || square_issue || term_issue) && enable;
 
     always_comb begin
       if (diag_issue) begin
         pair_a_re = zq_diag.re;
         pair_a_im = zq_diag.im;
-        pair_b_re = {1'b0, back_q.y[diag_row]};
-        pair_b_im = {1'b0, back_q.y[diag_row]};
+        pair_b_re = {1'b0, back_y_q[diag_row]};
+        pair_b_im = {1'b0, back_y_q[diag_row]};
       end else if (square_issue) begin
         pair_a_re = zq_square.re;
         pair_a_im = zq_square.im;
@@ -408,7 +417,7 @@ module ckd_wgt_subst
       end else begin
         pair_a_re = quotient_q;
         pair_a_im = '0;
-        pair_b_re = {1'b0, back_q.y[term_row]};
+        pair_b_re = {1'b0, back_y_q[term_row]};
         pair_b_im = '0;
       end
     end
@@ -550,16 +559,7 @@ module ckd_wgt_subst
   end
 
   always_comb begin
-    forward_out = forward_q;
-    for (int unsigned a = 0; a < MaxAntennas; a++) begin
-      for (int unsigned l = 0; l < MaxLayers; l++) begin
-        forward_out.zq[a][l] = zq_q[l][a];
-      end
-    end
-  end
-
-  always_comb begin
-    out_o = back_q;
+    out_o.pass = back_pass_q;
     for (int unsigned a = 0; a < MaxAntennas; a++) begin
       for (int unsigned l = 0; l < MaxLayers; l++) begin
         out_o.xq[a][l] = xq_q[l][a];
