@@ -21,23 +21,19 @@ module ckd_wgt_subst
     output logic busy_o
 );
 
-  localparam int unsigned Steps = 27;
+  localparam int unsigned Steps = 32;
   localparam int unsigned StepWidth = unsigned'($clog2(Steps));
-  localparam int unsigned Ops = 12;
-  localparam int unsigned OpWidth = 4;
+  localparam int unsigned Lanes = MaxLayers / 2;
+  localparam int unsigned Ops = 24;
+  localparam int unsigned OpFirst = 3;
   localparam int unsigned MulLatency = 2;
   localparam int unsigned CmulLatency = MulLatency + 1;
   localparam int unsigned OpStages = CmulLatency + 1;
   localparam int unsigned HLatency = 2;
-  localparam int unsigned FirstRowStep = Size - 1;
-  localparam int unsigned DiagDone = MulLatency;
-  localparam int unsigned LastRowStep = DiagDone + 1;
-  localparam int unsigned SquareStep = Size;
-  localparam int unsigned PowerStep = SquareStep + MulLatency;
-  localparam int unsigned QuotientStep = PowerStep + 1;
-  localparam int unsigned TermIssue = QuotientStep + 1;
-  localparam int unsigned TermDone = TermIssue + MulLatency;
-  localparam int unsigned BetaStep = TermDone + Size;
+  localparam int unsigned DiagStep = 0;
+  localparam int unsigned BiasStep = DiagStep + 2 * Size;
+  localparam int unsigned BetaStep = BiasStep + 4 * Size + MulLatency;
+  localparam int unsigned PairStages = MulLatency + 1;
   localparam int unsigned ForwardWidth = 48;
   localparam int unsigned BackWidth = 64;
   localparam int unsigned OperandWidth = XWidth;
@@ -48,29 +44,108 @@ module ckd_wgt_subst
   localparam int unsigned BetaAccWidth = 30;
   localparam int unsigned ShiftWidth = 7;
 
-  // one schedule for both substitutions; the forward one of the newer solve
-  // and the back one of the older solve share each lane's complex multiplier
+  // Each lane runs two layers (select 0 and 1) through one complex multiplier
+  // and one pair of real multipliers. The op table holds one op per step from
+  // step 3 on; the forward substitution of the newer solve and the back
+  // substitution of the older one are interleaved so that an op reads a row
+  // five steps after the last op that wrote it.
   //   forward: zq_i -= rnd(Lq_ik zq_k, f_k)
   //   back:    xq_i -= rnd(conj(Lq_ki) xq_k, f_i)
-  localparam logic [Ops-1:0][4:0] OpStep = {
-    5'd19, 5'd14, 5'd13, 5'd9, 5'd8, 5'd7, 5'd16, 5'd11, 5'd10, 5'd6, 5'd5, 5'd4
-  };
-  localparam logic [Ops-1:0] OpBack = 12'b1111_1100_0000;
+  localparam logic [Ops-1:0] OpBack = 24'b1111_1110_0101_0010_1001_0000;
+  localparam logic [Ops-1:0] OpSel = 24'b1110_0011_0011_1000_1100_1010;
   localparam logic [Ops-1:0][1:0] OpRow = {
-    2'd0, 2'd0, 2'd1, 2'd0, 2'd1, 2'd2, 2'd3, 2'd3, 2'd2, 2'd3, 2'd2, 2'd1
+    2'd0,
+    2'd0,
+    2'd0,
+    2'd0,
+    2'd0,
+    2'd0,
+    2'd1,
+    2'd3,
+    2'd3,
+    2'd1,
+    2'd3,
+    2'd1,
+    2'd3,
+    2'd3,
+    2'd1,
+    2'd3,
+    2'd2,
+    2'd2,
+    2'd2,
+    2'd2,
+    2'd2,
+    2'd2,
+    2'd1,
+    2'd1
   };
   localparam logic [Ops-1:0][1:0] OpCol = {
-    2'd1, 2'd2, 2'd2, 2'd3, 2'd3, 2'd3, 2'd2, 2'd1, 2'd1, 2'd0, 2'd0, 2'd0
+    2'd1,
+    2'd3,
+    2'd2,
+    2'd1,
+    2'd3,
+    2'd2,
+    2'd3,
+    2'd2,
+    2'd2,
+    2'd3,
+    2'd1,
+    2'd2,
+    2'd0,
+    2'd1,
+    2'd2,
+    2'd0,
+    2'd3,
+    2'd1,
+    2'd1,
+    2'd3,
+    2'd0,
+    2'd0,
+    2'd0,
+    2'd0
   };
-  localparam logic [Ops-1:0] OpLast = 12'b1010_0110_1001;
 
   typedef struct packed {
     logic valid;
     logic back;
+    logic sel;
     logic [1:0] row;
     logic [1:0] col;
-    logic last;
   } op_t;
+
+  // pair ops: diagonal terms of both layers, rows 3 down to 0, then the
+  // squares and bias terms of layer 0 and of layer 1, four rows each
+  typedef enum logic [1:0] {
+    PairNone,
+    PairDiag,
+    PairSquare,
+    PairTerm
+  } pair_kind_e;
+
+  typedef struct packed {
+    pair_kind_e kind;
+    logic sel;
+    logic [1:0] row;
+  } pair_op_t;
+
+  function automatic logic signed [ZWidth-1:0] saturate_z(logic signed [ForwardWidth-1:0] value);
+    if (!value[ForwardWidth-1] && (value[ForwardWidth-2:ZWidth-1] != '0)) begin
+      return {1'b0, {(ZWidth - 1) {1'b1}}};
+    end else if (value[ForwardWidth-1] && (value[ForwardWidth-2:ZWidth-1] != '1)) begin
+      return {1'b1, {(ZWidth - 1) {1'b0}}};
+    end
+    return value[ZWidth-1:0];
+  endfunction
+
+  function automatic logic signed [XWidth-1:0] saturate_x(logic signed [BackWidth-1:0] value);
+    if (!value[BackWidth-1] && (value[BackWidth-2:XWidth-1] != '0)) begin
+      return {1'b0, {(XWidth - 1) {1'b1}}};
+    end else if (value[BackWidth-1] && (value[BackWidth-2:XWidth-1] != '1)) begin
+      return {1'b1, {(XWidth - 1) {1'b0}}};
+    end
+    return value[XWidth-1:0];
+  endfunction
 
   logic [StepWidth-1:0] step_q;
   logic forward_full_q;
@@ -86,18 +161,16 @@ module ckd_wgt_subst
   pass_t back_pass_q;
   c24_t [OffEntries-1:0] back_lq_q;
   logic [Size-1:0][RecipWidth-1:0] back_y_q;
-  c26_t [MaxAntennas-1:0][MaxLayers-1:0] back_zq_q;
-  c26_t [MaxAntennas-1:0] zq_q[MaxLayers];
-  c40_t [MaxAntennas-1:0] xq_q[MaxLayers];
+  c40_t [MaxAntennas-1:0] xq[MaxLayers];
   logic [BetaWidth-1:0] beta_q[MaxLayers];
   op_t issue;
-  logic [OpWidth-1:0] issue_count;
   op_t [OpStages-1:0] op_q;
-  // the round stage needs no last flag and the accumulate stage no column
+  // the round stage needs no select and the accumulate stage no column
   /* verilator lint_off UNUSEDSIGNAL */
   op_t round;
   op_t accumulate;
   /* verilator lint_on UNUSEDSIGNAL */
+  c24_t lq;
 
   // frame control: both solves move on together once the older one is taken.
   // A frame also waits at its end for the next solve unless the newer one is
@@ -135,17 +208,15 @@ module ckd_wgt_subst
 
   // op decode, then the op moves down with its products
   always_comb begin
+    logic [StepWidth-1:0] index;
+    index = step_q - StepWidth'(OpFirst);
     issue = '0;
-    issue_count = '0;
-    for (int unsigned n = 0; n < Ops; n++) begin
-      if (step_q == StepWidth'(OpStep[n]) && (OpBack[n] ? run_back : run_forward)) begin
-        issue_count = issue_count + 1'b1;
-        issue.valid = 1'b1;
-        issue.back  = OpBack[n];
-        issue.row   = OpRow[n];
-        issue.col   = OpCol[n];
-        issue.last  = OpLast[n];
-      end
+    if (step_q >= StepWidth'(OpFirst) && step_q < StepWidth'(OpFirst + Ops)) begin
+      issue.valid = OpBack[index] ? run_back : run_forward;
+      issue.back  = OpBack[index];
+      issue.sel   = OpSel[index];
+      issue.row   = OpRow[index];
+      issue.col   = OpCol[index];
     end
   end
 
@@ -161,6 +232,47 @@ module ckd_wgt_subst
 
   assign round = op_q[CmulLatency-1];
   assign accumulate = op_q[CmulLatency];
+  assign lq = issue.back ? back_lq_q[off_index(
+      issue.col, issue.row
+  )] : forward_q.lq[off_index(
+      issue.row, issue.col
+  )];
+
+  // pair op decode
+  pair_op_t pair_issue;
+  pair_op_t [PairStages-1:0] pair_q;
+  pair_op_t pair_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  pair_op_t pair_quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    logic [3:0] offset;
+    pair_issue = '{kind: PairNone, sel: 1'b0, row: 2'd0};
+    offset = 4'(step_q - StepWidth'(BiasStep));
+    if (run_back && step_q < StepWidth'(BiasStep)) begin
+      pair_issue.kind = PairDiag;
+      pair_issue.sel  = step_q[0];
+      pair_issue.row  = 2'd3 - 2'(step_q[StepWidth-1:1]);
+    end else if (run_back && step_q < StepWidth'(BiasStep + 4 * Size)) begin
+      pair_issue.kind = offset[2] ? PairTerm : PairSquare;
+      pair_issue.sel  = offset[3];
+      pair_issue.row  = offset[1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q <= '0;
+    end else if (flush_i) begin
+      pair_q <= '0;
+    end else begin
+      pair_q <= {pair_q[PairStages-2:0], pair_issue};
+    end
+  end
+
+  assign pair_done = pair_q[MulLatency-1];
+  assign pair_quotient = pair_q[MulLatency];
 
   // h of the forward solve, one antenna row per step from the channel buffer
   logic signed [ShiftWidth-1:0] up_shift;
@@ -202,11 +314,6 @@ module ckd_wgt_subst
       back_pass_q <= forward_q.pass;
       back_lq_q <= forward_q.lq;
       back_y_q <= forward_q.y;
-      for (int unsigned a = 0; a < MaxAntennas; a++) begin
-        for (int unsigned l = 0; l < MaxLayers; l++) begin
-          back_zq_q[a][l] <= zq_q[l][a];
-        end
-      end
       for (int unsigned k = 0; k < Size; k++) begin
         forward_shift_q[k] <= row_shift(in_i.b[k]);
         back_shift_q[k] <= forward_shift_q[k];
@@ -216,39 +323,21 @@ module ckd_wgt_subst
     end
   end
 
-  // back substitution: diagonal terms rows 3 down to 0, then the powers of the bias
-  logic diag_issue;
-  logic square_issue;
-  logic term_issue;
-  logic [1:0] diag_row;
-  logic [1:0] diag_row_out;
-  logic [1:0] square_row;
-  logic [1:0] quotient_row;
-  logic [1:0] term_row;
+  logic [PivotExpWidth-1:0] f_shift;
 
-  assign diag_issue = run_back && (step_q < StepWidth'(Size));
-  assign square_issue = run_back && (step_q >= StepWidth'(SquareStep)) &&
-      (step_q < StepWidth'(SquareStep + Size));
-  assign term_issue = run_back && (step_q >= StepWidth'(TermIssue)) &&
-      (step_q < StepWidth'(TermIssue + Size));
-  assign diag_row = 2'd3 - step_q[1:0];
-  assign diag_row_out = 2'd3 - 2'(step_q - StepWidth'(DiagDone));
-  assign square_row = 2'(step_q - StepWidth'(SquareStep));
-  assign quotient_row = 2'(step_q - StepWidth'(QuotientStep));
-  assign term_row = 2'(step_q - StepWidth'(TermIssue));
+  assign f_shift = round.back ? back_shift_q[round.row] : forward_shift_q[round.col];
 
-  for (genvar l = 0; l < MaxLayers; l++) begin : g_lane
-    logic enable;
-    logic signed [ForwardWidth-1:0] forward_acc_re_q[Size];
-    logic signed [ForwardWidth-1:0] forward_acc_im_q[Size];
-    logic signed [BackWidth-1:0] back_acc_re_q[Size];
-    logic signed [BackWidth-1:0] back_acc_im_q[Size];
+  for (genvar p = 0; p < Lanes; p++) begin : g_lane
+    logic [1:0] enable;
+    logic signed [ForwardWidth-1:0] forward_acc_re_q[2][Size];
+    logic signed [ForwardWidth-1:0] forward_acc_im_q[2][Size];
+    logic signed [BackWidth-1:0] back_acc_re_q[2][Size];
+    logic signed [BackWidth-1:0] back_acc_im_q[2][Size];
+    c26_t back_zq_q[2][Size];
     logic signed [OperandWidth-1:0] operand_re;
     logic signed [OperandWidth-1:0] operand_im;
-    c24_t lq;
     logic signed [ProductWidth-1:0] product_re;
     logic signed [ProductWidth-1:0] product_im;
-    logic [PivotExpWidth-1:0] f_shift;
     logic signed [BackWidth-1:0] rounded_re;
     logic signed [BackWidth-1:0] rounded_im;
     logic signed [BackWidth-1:0] rounded_re_q;
@@ -257,25 +346,18 @@ module ckd_wgt_subst
     logic signed [ForwardWidth-1:0] forward_next_im;
     logic signed [BackWidth-1:0] back_next_re;
     logic signed [BackWidth-1:0] back_next_im;
-    logic signed [ZWidth-1:0] zq_re;
-    logic signed [ZWidth-1:0] zq_im;
-    logic signed [XWidth-1:0] xq_re;
-    logic signed [XWidth-1:0] xq_im;
-    logic zq_first;
-    logic xq_first;
 
-    assign enable = job_i.layer_enable[l];
+    assign enable = job_i.layer_enable[2*p+:2];
 
-    // operands of the shared complex multiplier
+    // operands of the shared complex multiplier; a row of z or x is read
+    // from its accumulator once its last op has been added
     always_comb begin
       if (issue.back) begin
-        operand_re = xq_q[l][issue.col].re;
-        operand_im = xq_q[l][issue.col].im;
-        lq = back_lq_q[off_index(issue.col, issue.row)];
+        operand_re = saturate_x(back_acc_re_q[issue.sel][issue.col]);
+        operand_im = saturate_x(back_acc_im_q[issue.sel][issue.col]);
       end else begin
-        operand_re = OperandWidth'(zq_q[l][issue.col].re);
-        operand_im = OperandWidth'(zq_q[l][issue.col].im);
-        lq = forward_q.lq[off_index(issue.row, issue.col)];
+        operand_re = OperandWidth'(saturate_z(forward_acc_re_q[issue.sel][issue.col]));
+        operand_im = OperandWidth'(saturate_z(forward_acc_im_q[issue.sel][issue.col]));
       end
     end
 
@@ -287,8 +369,8 @@ module ckd_wgt_subst
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .flush_i (flush_i),
-        .valid_i (issue.valid && enable),
-        .enable_i(enable),
+        .valid_i (issue.valid && enable[issue.sel]),
+        .enable_i(1'b1),
         .conj_i  (issue.back),
         .a_re_i  (operand_re),
         .a_im_i  (operand_im),
@@ -297,8 +379,6 @@ module ckd_wgt_subst
         .re_o    (product_re),
         .im_o    (product_im)
     );
-
-    assign f_shift = round.back ? back_shift_q[round.row] : forward_shift_q[round.col];
 
     ckd_wgt_shift #(
         .InWidth   (ProductWidth),
@@ -323,66 +403,22 @@ module ckd_wgt_subst
     );
 
     always_ff @(posedge clk_i) begin
-      if (round.valid && enable) begin
+      if (round.valid && enable[round.sel]) begin
         rounded_re_q <= rounded_re;
         rounded_im_q <= rounded_im;
       end
     end
 
     // forward accumulation in 48 bits; a rounded forward term fits in 44
-    assign forward_next_re = forward_acc_re_q[accumulate.row] - ForwardWidth'(rounded_re_q);
-    assign forward_next_im = forward_acc_im_q[accumulate.row] - ForwardWidth'(rounded_im_q);
-    assign back_next_re = back_acc_re_q[accumulate.row] - rounded_re_q;
-    assign back_next_im = back_acc_im_q[accumulate.row] - rounded_im_q;
-    assign zq_first = run_forward && (step_q == StepWidth'(FirstRowStep));
-    assign xq_first = run_back && (step_q == StepWidth'(LastRowStep));
-
-    ckd_wgt_shift #(
-        .InWidth   (ForwardWidth),
-        .OutWidth  (ZWidth),
-        .ShiftWidth(ShiftWidth),
-        .MaxLeft   (0)
-    ) u_zq_re (
-        .value_i(zq_first ? forward_acc_re_q[0] : forward_next_re),
-        .shift_i('0),
-        .value_o(zq_re)
-    );
-
-    ckd_wgt_shift #(
-        .InWidth   (ForwardWidth),
-        .OutWidth  (ZWidth),
-        .ShiftWidth(ShiftWidth),
-        .MaxLeft   (0)
-    ) u_zq_im (
-        .value_i(zq_first ? forward_acc_im_q[0] : forward_next_im),
-        .shift_i('0),
-        .value_o(zq_im)
-    );
-
-    ckd_wgt_shift #(
-        .InWidth   (BackWidth),
-        .OutWidth  (XWidth),
-        .ShiftWidth(ShiftWidth),
-        .MaxLeft   (0)
-    ) u_xq_re (
-        .value_i(xq_first ? back_acc_re_q[3] : back_next_re),
-        .shift_i('0),
-        .value_o(xq_re)
-    );
-
-    ckd_wgt_shift #(
-        .InWidth   (BackWidth),
-        .OutWidth  (XWidth),
-        .ShiftWidth(ShiftWidth),
-        .MaxLeft   (0)
-    ) u_xq_im (
-        .value_i(xq_first ? back_acc_im_q[3] : back_next_im),
-        .shift_i('0),
-        .value_o(xq_im)
-    );
+    assign forward_next_re = forward_acc_re_q[accumulate.sel][accumulate.row] -
+        ForwardWidth'(rounded_re_q);
+    assign forward_next_im = forward_acc_im_q[accumulate.sel][accumulate.row] -
+        ForwardWidth'(rounded_im_q);
+    assign back_next_re = back_acc_re_q[accumulate.sel][accumulate.row] - rounded_re_q;
+    assign back_next_im = back_acc_im_q[accumulate.sel][accumulate.row] - rounded_im_q;
 
     // diagonal terms, powers and bias terms share one pair of multipliers
-    logic pair_issue;
+    logic [1:0] pair_valid;
     logic signed [ZWidth-1:0] pair_a_re;
     logic signed [ZWidth-1:0] pair_a_im;
     logic signed [RecipWidth:0] pair_b_re;
@@ -395,31 +431,34 @@ module ckd_wgt_subst
     logic signed [QuotientWidth-1:0] quotient;
     logic signed [QuotientWidth-1:0] quotient_q;
     logic signed [PairWidth-1:0] term_rounded;
-    logic [BetaAccWidth-1:0] beta_acc_q;
-    c26_t zq_diag;
-    c26_t zq_square;
+    logic [BetaAccWidth-1:0] beta_acc_q[2];
+    c26_t zq_pair;
 
-    assign zq_diag = back_zq_q[diag_row][l];
-    assign zq_square = back_zq_q[square_row][l];
-    assign pair_issue = (diag_issue || square_issue || term_issue) && enable;
+    assign zq_pair = back_zq_q[pair_issue.sel][pair_issue.row];
+    assign pair_valid[0] = (pair_issue.kind != PairNone) && enable[pair_issue.sel];
+    assign pair_valid[1] = pair_valid[0] && (pair_issue.kind != PairTerm);
 
     always_comb begin
-      if (diag_issue) begin
-        pair_a_re = zq_diag.re;
-        pair_a_im = zq_diag.im;
-        pair_b_re = {1'b0, back_y_q[diag_row]};
-        pair_b_im = {1'b0, back_y_q[diag_row]};
-      end else if (square_issue) begin
-        pair_a_re = zq_square.re;
-        pair_a_im = zq_square.im;
-        pair_b_re = (RecipWidth + 1)'(zq_square.re);
-        pair_b_im = (RecipWidth + 1)'(zq_square.im);
-      end else begin
-        pair_a_re = quotient_q;
-        pair_a_im = '0;
-        pair_b_re = {1'b0, back_y_q[term_row]};
-        pair_b_im = '0;
-      end
+      unique case (pair_issue.kind)
+        PairSquare: begin
+          pair_a_re = zq_pair.re;
+          pair_a_im = zq_pair.im;
+          pair_b_re = (RecipWidth + 1)'(zq_pair.re);
+          pair_b_im = (RecipWidth + 1)'(zq_pair.im);
+        end
+        PairTerm: begin
+          pair_a_re = quotient_q;
+          pair_a_im = '0;
+          pair_b_re = {1'b0, back_y_q[pair_issue.row]};
+          pair_b_im = '0;
+        end
+        default: begin
+          pair_a_re = zq_pair.re;
+          pair_a_im = zq_pair.im;
+          pair_b_re = {1'b0, back_y_q[pair_issue.row]};
+          pair_b_im = {1'b0, back_y_q[pair_issue.row]};
+        end
+      endcase
     end
 
     ckd_wgt_mul #(
@@ -430,7 +469,7 @@ module ckd_wgt_subst
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .flush_i(flush_i),
-        .valid_i(pair_issue),
+        .valid_i(pair_valid[0]),
         .a_i    (pair_a_re),
         .b_i    (pair_b_re),
         .p_o    (pair_re)
@@ -444,7 +483,7 @@ module ckd_wgt_subst
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .flush_i(flush_i),
-        .valid_i(pair_issue && !term_issue),
+        .valid_i(pair_valid[1]),
         .a_i    (pair_a_im),
         .b_i    (pair_b_im),
         .p_o    (pair_im)
@@ -458,7 +497,7 @@ module ckd_wgt_subst
         .MaxLeft   (1)
     ) u_diag_shift_re (
         .value_i(pair_re),
-        .shift_i(diag_shift_q[diag_row_out]),
+        .shift_i(diag_shift_q[pair_done.row]),
         .value_o(scaled_re)
     );
 
@@ -469,7 +508,7 @@ module ckd_wgt_subst
         .MaxLeft   (1)
     ) u_diag_shift_im (
         .value_i(pair_im),
-        .shift_i(diag_shift_q[diag_row_out]),
+        .shift_i(diag_shift_q[pair_done.row]),
         .value_o(scaled_im)
     );
 
@@ -481,79 +520,84 @@ module ckd_wgt_subst
         .MaxLeft   (7)
     ) u_quotient (
         .value_i(power_q),
-        .shift_i(power_shift_q[quotient_row]),
+        .shift_i(power_shift_q[pair_quotient.row]),
         .value_o(quotient)
     );
 
     assign term_rounded = (pair_re + PairWidth'(1 << 29)) >>> 30;
 
     always_ff @(posedge clk_i) begin
-      if (enable && h_load) begin
-        forward_acc_re_q[h_load_row] <= ForwardWidth'(h_q[l].i) <<< up_shift;
-        forward_acc_im_q[h_load_row] <= ForwardWidth'(h_q[l].q) <<< up_shift;
-      end else if (enable && accumulate.valid && !accumulate.back) begin
-        forward_acc_re_q[accumulate.row] <= forward_next_re;
-        forward_acc_im_q[accumulate.row] <= forward_next_im;
+      if (h_load) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          if (enable[s]) begin
+            forward_acc_re_q[s][h_load_row] <= ForwardWidth'(h_q[2*p+s].i) <<< up_shift;
+            forward_acc_im_q[s][h_load_row] <= ForwardWidth'(h_q[2*p+s].q) <<< up_shift;
+          end
+        end
+      end else if (accumulate.valid && !accumulate.back && enable[accumulate.sel]) begin
+        forward_acc_re_q[accumulate.sel][accumulate.row] <= forward_next_re;
+        forward_acc_im_q[accumulate.sel][accumulate.row] <= forward_next_im;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (enable && run_back) begin
-        if (step_q >= StepWidth'(DiagDone) && step_q < StepWidth'(DiagDone + Size)) begin
-          back_acc_re_q[diag_row_out] <= scaled_re;
-          back_acc_im_q[diag_row_out] <= scaled_im;
-        end
-        if (step_q >= StepWidth'(PowerStep) && step_q < StepWidth'(PowerStep + Size)) begin
-          power_q <= PowerWidth'(pair_re) + PowerWidth'(pair_im);
-        end
-        if (step_q >= StepWidth'(QuotientStep) && step_q < StepWidth'(QuotientStep + Size)) begin
-          quotient_q <= quotient;
-        end
-      end
-      if (enable && accumulate.valid && accumulate.back) begin
-        back_acc_re_q[accumulate.row] <= back_next_re;
-        back_acc_im_q[accumulate.row] <= back_next_im;
+      if (pair_done.kind == PairDiag && enable[pair_done.sel]) begin
+        back_acc_re_q[pair_done.sel][pair_done.row] <= scaled_re;
+        back_acc_im_q[pair_done.sel][pair_done.row] <= scaled_im;
+      end else if (accumulate.valid && accumulate.back && enable[accumulate.sel]) begin
+        back_acc_re_q[accumulate.sel][accumulate.row] <= back_next_re;
+        back_acc_im_q[accumulate.sel][accumulate.row] <= back_next_im;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (advance) begin
-        zq_q[l] <= '0;
-      end else if (enable && (zq_first || (accumulate.valid && !accumulate.back && accumulate.last))) begin
-        zq_q[l][zq_first?2'd0 : accumulate.row].re <= zq_re;
-        zq_q[l][zq_first?2'd0 : accumulate.row].im <= zq_im;
+      if (pair_done.kind == PairSquare && enable[pair_done.sel]) begin
+        power_q <= PowerWidth'(pair_re) + PowerWidth'(pair_im);
+      end
+      if (pair_quotient.kind == PairSquare && enable[pair_quotient.sel]) begin
+        quotient_q <= quotient;
       end
     end
 
+    // z of the newer solve becomes the z of the older one at the frame boundary
     always_ff @(posedge clk_i) begin
       if (advance) begin
-        xq_q[l] <= '0;
-      end else if (enable && (xq_first || (accumulate.valid && accumulate.back && accumulate.last))) begin
-        xq_q[l][xq_first?2'd3 : accumulate.row].re <= xq_re;
-        xq_q[l][xq_first?2'd3 : accumulate.row].im <= xq_im;
+        for (int unsigned s = 0; s < 2; s++) begin
+          for (int unsigned a = 0; a < Size; a++) begin
+            back_zq_q[s][a].re <= saturate_z(forward_acc_re_q[s][a]);
+            back_zq_q[s][a].im <= saturate_z(forward_acc_im_q[s][a]);
+          end
+        end
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (advance) begin
-        beta_acc_q <= '0;
-        beta_q[l]  <= '0;
-      end else if (enable && run_back) begin
-        if (step_q >= StepWidth'(TermDone) && step_q < StepWidth'(TermDone + Size)) begin
-          beta_acc_q <= beta_acc_q + BetaAccWidth'(term_rounded);
+    for (genvar s = 0; s < 2; s++) begin : g_layer
+      always_ff @(posedge clk_i) begin
+        if (advance) begin
+          beta_acc_q[s] <= '0;
+          beta_q[2*p+s] <= '0;
+        end else if (enable[s] && run_back) begin
+          if (pair_done.kind == PairTerm && pair_done.sel == 1'(s)) begin
+            beta_acc_q[s] <= beta_acc_q[s] + BetaAccWidth'(term_rounded);
+          end
+          if (step_q == StepWidth'(BetaStep)) begin
+            beta_q[2*p+s] <= (beta_acc_q[s] > BetaAccWidth'(24'hff_ffff)) ? 24'hff_ffff :
+                beta_acc_q[s][BetaWidth-1:0];
+          end
         end
-        if (step_q == StepWidth'(BetaStep)) begin
-          beta_q[l] <= (beta_acc_q > BetaAccWidth'(24'hff_ffff)) ? 24'hff_ffff :
-              beta_acc_q[BetaWidth-1:0];
-        end
+      end
+
+      for (genvar a = 0; a < MaxAntennas; a++) begin : g_antenna
+        assign xq[2*p+s][a].re = saturate_x(back_acc_re_q[s][a]);
+        assign xq[2*p+s][a].im = saturate_x(back_acc_im_q[s][a]);
       end
     end
 
 `ifndef SYNTHESIS
     term_not_negative :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      run_back && enable && step_q >= StepWidth'(TermDone) &&
-      step_q < StepWidth'(TermDone + Size) |-> !term_rounded[PairWidth-1])
+      run_back && pair_done.kind == PairTerm && enable[pair_done.sel] |->
+        !term_rounded[PairWidth-1])
     else $error("ckd_wgt_subst: negative bias term");
 `endif
   end
@@ -562,7 +606,7 @@ module ckd_wgt_subst
     out_o.pass = back_pass_q;
     for (int unsigned a = 0; a < MaxAntennas; a++) begin
       for (int unsigned l = 0; l < MaxLayers; l++) begin
-        out_o.xq[a][l] = xq_q[l][a];
+        out_o.xq[a][l] = xq[l][a];
       end
     end
     for (int unsigned l = 0; l < MaxLayers; l++) begin
@@ -577,12 +621,8 @@ module ckd_wgt_subst
 
   schedule_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    BetaStep < Steps - 1 && int'(OpStep[Ops-1]) + CmulLatency + 1 < Steps - 1)
+    BetaStep < Steps - 1 && OpFirst + Ops - 1 + CmulLatency + 1 < Steps - 1)
   else $error("ckd_wgt_subst: schedule longer than the frame");
-
-  one_op_per_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_count <= 1)
-  else $error("ckd_wgt_subst: two ops on one step of the table");
 
   result_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
@@ -592,7 +632,8 @@ module ckd_wgt_subst
   else $error("ckd_wgt_subst: result changed before it was taken");
 
   no_op_at_frame_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_end |-> !issue.valid && op_q == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frame_end |-> !issue.valid && op_q == '0 && pair_q == '0)
   else $error("ckd_wgt_subst: op in flight across the frame boundary");
 `endif
 
