@@ -439,7 +439,7 @@ module ckd_wgt_subst
     assign pair_valid[1] = pair_valid[0] && (pair_issue.kind != PairTerm);
 
     always_comb begin
-      unique case (pair_issue.kind)
+      case (pair_issue.kind)
         PairSquare: begin
           pair_a_re = zq_pair.re;
           pair_a_im = zq_pair.im;
