@@ -62,6 +62,9 @@ module ckd_wgt_mean
   logic [15:0] recip_x;
   logic recip_valid;
   logic [15:0] recip_y;
+  logic multiply_issue;
+  logic signed [BetaSumWidth:0] multiply_a;
+  logic signed [16:0] multiply_b;
   logic signed [MeanWidth-1:0] mean_product;
   logic signed [BetaSumWidth+1:0] mean_value;
   logic signed [SinrProductWidth-1:0] sinr_product;
@@ -134,20 +137,41 @@ module ckd_wgt_mean
       .y_o    (recip_y)
   );
 
-  // beta_seg = min(rnd(sum yN, 15 + bN), 2^24 - 1)
+  // one multiplier for the mean, the sinr and the total, on different steps;
+  // every operand is unsigned, so the narrower products are the low bits
+  always_comb begin
+    multiply_issue = 1'b0;
+    multiply_a = {1'b0, beta_sum_q};
+    multiply_b = {1'b0, recip_y};
+    if (step == StepWidth'(MeanIssue)) begin
+      multiply_issue = run;
+    end else if (step == StepWidth'(SinrIssue)) begin
+      multiply_issue = run;
+      multiply_a = (BetaSumWidth + 1)'(beta_q);
+    end else if (step == StepWidth'(TotalIssue)) begin
+      multiply_issue = run;
+      multiply_a = (BetaSumWidth + 1)'(sinr_q);
+      multiply_b = 17'(count_q);
+    end
+  end
+
   ckd_wgt_mul #(
       .AWidth(BetaSumWidth + 1),
       .BWidth(17)
-  ) u_mean (
+  ) u_multiply (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(flush_i),
-      .valid_i(run && step == StepWidth'(MeanIssue)),
-      .a_i    ({1'b0, beta_sum_q}),
-      .b_i    ({1'b0, recip_y}),
+      .valid_i(multiply_issue),
+      .a_i    (multiply_a),
+      .b_i    (multiply_b),
       .p_o    (mean_product)
   );
 
+  assign sinr_product  = SinrProductWidth'(mean_product);
+  assign total_product = TotalWidth'(mean_product);
+
+  // beta_seg = min(rnd(sum yN, 15 + bN), 2^24 - 1)
   ckd_wgt_shift #(
       .InWidth   (MeanWidth),
       .OutWidth  (BetaSumWidth + 2),
@@ -206,19 +230,6 @@ module ckd_wgt_mean
   end
 
   // sinr and inverse bias of the segment
-  ckd_wgt_mul #(
-      .AWidth(BetaWidth + 2),
-      .BWidth(17)
-  ) u_sinr (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .valid_i(run && step == StepWidth'(SinrIssue)),
-      .a_i    ((BetaWidth + 2)'(beta_q)),
-      .b_i    ({1'b0, recip_y}),
-      .p_o    (sinr_product)
-  );
-
   ckd_wgt_shift #(
       .InWidth   (SinrProductWidth),
       .OutWidth  (SinrWidth + 1),
@@ -240,19 +251,6 @@ module ckd_wgt_mean
   end
 
   // every prb of the segment reports the segment sinr
-  ckd_wgt_mul #(
-      .AWidth(SinrWidth + 1),
-      .BWidth(PrbWidth + 1)
-  ) u_total (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .valid_i(run && step == StepWidth'(TotalIssue)),
-      .a_i    ({1'b0, sinr_q}),
-      .b_i    ({1'b0, count_q}),
-      .p_o    (total_product)
-  );
-
   always_ff @(posedge clk_i) begin
     if (run && step == StepWidth'(TotalStep)) begin
       total_q <= SinrSumWidth'(total_product);
