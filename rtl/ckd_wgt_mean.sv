@@ -14,7 +14,16 @@ module ckd_wgt_mean
     output logic [            15:0] inverse_o,
     output logic [             5:0] inverse_exp_o,
     output logic [SinrSumWidth-1:0] sinr_total_o,
-    output logic                    busy_o
+    output logic                    busy_o,
+    output logic                    run_o,
+    output logic                    recip_valid_o,
+    output logic [            15:0] recip_x_o,
+    input  logic                    recip_valid_i,
+    input  logic [            15:0] recip_y_i,
+    output logic                    multiply_valid_o,
+    output logic [  BetaSumWidth:0] multiply_a_o,
+    output logic [            16:0] multiply_b_o,
+    input  logic [   MeanWidth-1:0] multiply_p_i
 );
 
   localparam int unsigned RecipLatency = 5;
@@ -35,7 +44,6 @@ module ckd_wgt_mean
   localparam int unsigned StepWidth = unsigned'($clog2(Steps + 1));
   localparam int unsigned CountLzcWidth = unsigned'($clog2(PrbWidth + 1));
   localparam int unsigned BetaLzcWidth = unsigned'($clog2(BetaWidth + 2));
-  localparam int unsigned MeanWidth = BetaSumWidth + 1 + 17;
   localparam int unsigned SinrProductWidth = BetaWidth + 2 + 17;
   localparam int unsigned TotalWidth = SinrWidth + 1 + PrbWidth + 1;
   localparam int unsigned ShiftWidth = 7;
@@ -63,8 +71,8 @@ module ckd_wgt_mean
   logic recip_valid;
   logic [15:0] recip_y;
   logic multiply_issue;
-  logic signed [BetaSumWidth:0] multiply_a;
-  logic signed [16:0] multiply_b;
+  logic [BetaSumWidth:0] multiply_a;
+  logic [16:0] multiply_b;
   logic signed [MeanWidth-1:0] mean_product;
   logic signed [BetaSumWidth+1:0] mean_value;
   logic signed [SinrProductWidth-1:0] sinr_product;
@@ -127,18 +135,16 @@ module ckd_wgt_mean
     end
   end
 
-  ckd_recip u_recip (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (run),
-      .valid_i(recip_issue),
-      .x_i    (recip_x),
-      .valid_o(recip_valid),
-      .y_o    (recip_y)
-  );
+  // the reciprocal and the multiplier are those of the output stage, which
+  // waits for the segment header while the mean runs
+  assign run_o = run;
+  assign recip_valid_o = recip_issue;
+  assign recip_x_o = recip_x;
+  assign recip_valid = recip_valid_i;
+  assign recip_y = recip_y_i;
 
-  // one multiplier for the mean, the sinr and the total, on different steps;
-  // every operand is unsigned, so the narrower products are the low bits
+  // one multiply each for the mean, the sinr and the total; every operand is
+  // unsigned, so the narrower products are the low bits
   always_comb begin
     multiply_issue = 1'b0;
     multiply_a = {1'b0, beta_sum_q};
@@ -155,20 +161,12 @@ module ckd_wgt_mean
     end
   end
 
-  ckd_wgt_mul #(
-      .AWidth(BetaSumWidth + 1),
-      .BWidth(17)
-  ) u_multiply (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .valid_i(multiply_issue),
-      .a_i    (multiply_a),
-      .b_i    (multiply_b),
-      .p_o    (mean_product)
-  );
+  assign multiply_valid_o = multiply_issue;
+  assign multiply_a_o = multiply_a;
+  assign multiply_b_o = multiply_b;
+  assign mean_product = multiply_p_i;
 
-  assign sinr_product  = SinrProductWidth'(mean_product);
+  assign sinr_product = SinrProductWidth'(mean_product);
   assign total_product = TotalWidth'(mean_product);
 
   // beta_seg = min(rnd(sum yN, 15 + bN), 2^24 - 1)

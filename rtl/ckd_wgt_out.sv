@@ -254,12 +254,21 @@ module ckd_wgt_out
     recip_x = recip_of_beta ? mb_q[recip_lane] : mo_q[recip_lane];
   end
 
+  // the segment mean borrows the reciprocal and the multiplier while the
+  // stage waits for the segment header
+  logic mean_run;
+  logic mean_recip_issue;
+  logic [15:0] mean_recip_x;
+  logic mean_multiply_issue;
+  logic [BetaSumWidth:0] mean_multiply_a;
+  logic [16:0] mean_multiply_b;
+
   ckd_recip u_recip (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (run),
-      .valid_i(recip_issue),
-      .x_i    (recip_x),
+      .en_i   (run || mean_run),
+      .valid_i(mean_run ? mean_recip_issue : recip_issue),
+      .x_i    (mean_run ? mean_recip_x : recip_x),
       .valid_o(recip_valid),
       .y_o    (recip_y)
   );
@@ -268,6 +277,10 @@ module ckd_wgt_out
   logic [1:0] sinr_lane;
   logic [1:0] sinr_lane_out;
   logic [1:0] inverse_lane;
+  logic sinr_issue;
+  logic [BetaSumWidth:0] multiply_a;
+  logic [16:0] multiply_b;
+  logic signed [MeanWidth-1:0] product;
   logic signed [ProductWidth-1:0] sinr_product;
   logic signed [SinrWidth:0] sinr_value;
 
@@ -275,19 +288,25 @@ module ckd_wgt_out
   assign sinr_lane_out = 2'(step - StepWidth'(SinrDone));
   assign inverse_lane = 2'(step - StepWidth'(InverseDone));
 
+  assign sinr_issue = run && step >= StepWidth'(SinrIssue) &&
+      step < StepWidth'(SinrIssue + MaxLayers) && job_i.layer_enable[sinr_lane];
+  assign multiply_a = mean_run ? mean_multiply_a : (BetaSumWidth + 1)'(beta_q[sinr_lane]);
+  assign multiply_b = mean_run ? mean_multiply_b : {1'b0, recip_y};
+
   ckd_wgt_mul #(
-      .AWidth(BetaWidth + 2),
+      .AWidth(BetaSumWidth + 1),
       .BWidth(17)
-  ) u_sinr (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
+  ) u_multiply (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .flush_i(flush_i),
-      .valid_i(run && step >= StepWidth'(SinrIssue) && step < StepWidth'(SinrIssue + MaxLayers) &&
-               job_i.layer_enable[sinr_lane]),
-      .a_i((BetaWidth + 2)'(beta_q[sinr_lane])),
-      .b_i({1'b0, recip_y}),
-      .p_o(sinr_product)
+      .valid_i(sinr_issue || (mean_run && mean_multiply_issue)),
+      .a_i    (multiply_a),
+      .b_i    (multiply_b),
+      .p_o    (product)
   );
+
+  assign sinr_product = ProductWidth'(product);
 
   ckd_wgt_shift #(
       .InWidth   (ProductWidth),
@@ -321,19 +340,28 @@ module ckd_wgt_out
 
   // dft-s-ofdm: the segment mean of beta replaces every prb's beta
   ckd_wgt_mean u_mean (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .start_i      (prb_accept && pass_q.tag.last_prb && job_i.dfts),
-      .beta_sum_i   (beta_sum_q + BetaSumWidth'(beta_q[0])),
-      .prb_count_i  (job_i.prb_count),
-      .done_o       (mean_done),
-      .release_i    (header_accept),
-      .sinr_o       (mean_sinr),
-      .inverse_o    (mean_inverse),
-      .inverse_exp_o(mean_inverse_exp),
-      .sinr_total_o (mean_total),
-      .busy_o       (mean_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .start_i         (prb_accept && pass_q.tag.last_prb && job_i.dfts),
+      .beta_sum_i      (beta_sum_q + BetaSumWidth'(beta_q[0])),
+      .prb_count_i     (job_i.prb_count),
+      .done_o          (mean_done),
+      .release_i       (header_accept),
+      .sinr_o          (mean_sinr),
+      .inverse_o       (mean_inverse),
+      .inverse_exp_o   (mean_inverse_exp),
+      .sinr_total_o    (mean_total),
+      .busy_o          (mean_busy),
+      .run_o           (mean_run),
+      .recip_valid_o   (mean_recip_issue),
+      .recip_x_o       (mean_recip_x),
+      .recip_valid_i   (recip_valid),
+      .recip_y_i       (recip_y),
+      .multiply_valid_o(mean_multiply_issue),
+      .multiply_a_o    (mean_multiply_a),
+      .multiply_b_o    (mean_multiply_b),
+      .multiply_p_i    (product)
   );
 
   assign busy_o = result_busy || mean_busy;
@@ -436,6 +464,10 @@ module ckd_wgt_out
     run && step >= StepWidth'(InverseDone) && step < StepWidth'(InverseDone + MaxLayers) &&
     job_i.layer_enable[inverse_lane] && beta_q[inverse_lane] != '0 |-> recip_valid)
   else $error("ckd_wgt_out: reciprocal of beta late");
+
+  shared_units_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(run && mean_run))
+  else $error("ckd_wgt_out: the segment mean and a solve met on the shared units");
 
   exponent_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

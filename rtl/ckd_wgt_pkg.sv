@@ -16,6 +16,7 @@ package ckd_wgt_pkg;
   localparam int unsigned ScaleWidth = 17;
   localparam int unsigned BetaSumWidth = 33;
   localparam int unsigned SinrSumWidth = 40;
+  localparam int unsigned MeanWidth = BetaSumWidth + 1 + 17;
 
   typedef struct packed {
     logic signed [DiagWidth-1:0] im;
