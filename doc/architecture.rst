@@ -449,15 +449,20 @@ Weight solver
 
 ckd_wgt is a chain of four stages: the matrix build, the LDL engine, the
 substitution engine and the output stage. The build and the output stage work
-on one solve at a time with a step counter. The two engines run in frames of
-27 cycles and hold several solves at once, each at a different point of a
-fixed schedule, so that one set of multipliers serves every solve in the
-engine. A solve enters an engine only at a frame boundary, and the oldest
-solve leaves there. A frame that ends while the stage in front has no solve
-ready waits on its last step, unless its newest solve is the job's last,
-so an engine never starts a frame without a new solve while the build runs
-a little slower than the frame. One solve is started every 27 cycles when the
-channel and covariance responses keep up.
+on one solve at a time with a step counter. The two engines run in frames
+(27 cycles in the LDL engine, 32 in the substitution engine) and hold several
+solves at once, each at a different point of a fixed schedule, so that one set
+of multipliers serves every solve in the engine. A solve enters an engine only
+at a frame boundary, and the oldest solve leaves there. A frame that ends
+while the stage in front has no solve ready waits on its last step, unless its
+newest solve is the job's last, so an engine never starts a frame without a
+new solve while the stage in front runs a little slower than the frame. The
+32-cycle frame of the substitution engine sets the rate, and one solve is
+started every 32 cycles when the channel and covariance responses keep up.
+
+Each stage hands on only the fields that the next one reads: the build passes
+the normalized matrix, the LDL engine the factor (Lq, Y and b), and the
+substitution engine X and β. The tag, the CFO and t ride along with each.
 
 .. list-table::
    :header-rows: 1
@@ -469,7 +474,7 @@ channel and covariance responses keep up.
      - Sequencing
    * - build
      - 1
-     - four complex 16×16 (H·Hᴴ), eight 16×18 (data scale)
+     - per layer lane one complex 16×18, for the data scale and for H·Hᴴ
      - step counter
    * - LDL
      - 3
@@ -478,17 +483,23 @@ channel and covariance responses keep up.
      - op table ``ckd_wgt_ldl_pkg``
    * - substitutions
      - 2
-     - per layer lane one complex 40×24 and two 26×33
+     - per pair of layers one complex 40×24 and two 26×33
      - op table in ``ckd_wgt_subst``
    * - output
      - 1
-     - one 26×17 and one ckd_recip; for the segment mean 34×17, 26×17,
-       25×10 and one ckd_recip
+     - one 34×17 and one ckd_recip, shared with the segment mean
      - step counter
 
 Multipliers wider than 17 bits are split into limbs of equal width, each at
 most 17 bits. The limb products are registered and then summed in one stage
-in the two engines, and in two stages in the build and the output stage.
+in the two engines, and in two stages in the output stage.
+
+**Build.** Each layer lane has one complex multiplier. On steps 0 to 3 it
+scales the lane's H by the data scale g, one antenna per step, and the
+rounded result replaces the raw H in the same registers. From step 4 it forms
+the ten entries of H·Hᴴ, the diagonal first, so the normalization exponent t
+is known on step 12 while the last entries are still being summed. One
+shifter pair then scales one entry per step by 2^-2t on steps 13 to 22.
 
 **LDL engine.** Three pipelined units each take one op per cycle. The pivot
 unit reads D_k and writes Y_k and b_k 13 cycles later, the column unit writes
@@ -503,27 +514,42 @@ the same unit uses, and keeps the last step of the frame free for waiting.
 The chain takes 80 cycles, within the three frames of a solve's stay.
 
 **Substitution engine.** The forward substitution of the newer solve and the
-back substitution and bias of the older one share each layer lane's complex
-multiplier. One table of twelve ops (step, row, column, forward or back,
-last term of the row) is decoded once per cycle, and the decoded op travels
-down a delay line to its rounding and accumulation stages. The diagonal
-terms, the powers and the bias terms of the back substitution share the two
-26×33 multipliers of the lane. The whole forward and back substitution of a
-solve thus takes two frames.
+back substitution and bias of the older one share two lanes, each of which
+serves two layers with one complex multiplier and one pair of 26×33
+multipliers. An op table of 24 entries places one op per step on steps 3 to
+26 of the 32-step frame. The forward and back ops of the two layers are
+interleaved so that an op reads a row of Z or X five steps after the last op
+that wrote it, which is when the accumulation of that op has finished. The
+decoded op travels down a delay line to its rounding and accumulation stages.
+Z and X are not held apart from their accumulators. A row is read through
+saturation (to 26 bits for Z and 40 bits for X) when an op uses it, X goes to
+the output stage the same way, and Z of the newer solve is copied through
+saturation into the older solve's registers at the frame boundary. The pair
+multipliers take the diagonal terms of both layers on steps 0 to 7, rows 3
+down to 0, then the squares and bias terms of the first layer on steps 8 to
+15 and of the second on steps 16 to 23. The whole forward and back
+substitution of a solve thus takes two frames.
+
+**Output stage.** The exponents, the rounding of the weights and their
+saturation run one layer per step, on steps 0 to 3, 1 to 4 and 2 to 5. The
+reciprocals of 1 − β and β and the SINR multiply use one ckd_recip and one
+34×17 multiplier. For DFT-s-OFDM the segment mean of β runs after the
+segment's last PRB, while the stage waits for the segment header and its
+reciprocal and multiplier are idle, so ckd_wgt_mean borrows both.
 
 **Channel buffer.** Only the forward substitution reads H, so H passes from
 the build to the substitution engine through a 1R1W RAM of 64 words of 128
 bits (one antenna row of four layers per word, 16 solves). The build writes
-a solve's rows on its steps 7 to 10, and the forward substitution reads them
+a solve's rows on its steps 6 to 9, and the forward substitution reads them
 on steps 0 to 3 of its frame. No more than five solves can lie between the
 two, and an assertion checks that the buffer never overruns.
 
 **Unused lanes.** Ops of the LDL engine that touch an unused antenna are not
 issued, and their results keep the zeros loaded when the solve enters, which
-are the values the ops would write. The substitution engine issues no op on
-an unused layer lane, and that lane's products are cut to zero before the
-complex sum. Assertions in ``ckd_wgt_ldl`` and ``ckd_wgt_cmul_wide`` check
-both.
+are the values the ops would write. The substitution engine issues no op, no
+pair op and no accumulator write for an unused layer, so the multiplier
+registers of a lane whose layers are both unused hold their values. An
+assertion in ``ckd_wgt_ldl`` checks the first rule.
 
 **Flush.** A flush clears the frame counters, the slot valid bits, every op
 delay line and the channel buffer pointers, so a solve of the flushed job

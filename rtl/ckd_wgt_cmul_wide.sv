@@ -7,7 +7,6 @@ module ckd_wgt_cmul_wide #(
     input  logic                          rst_ni,
     input  logic                          flush_i,
     input  logic                          valid_i,
-    input  logic                          enable_i,
     input  logic                          conj_i,
     input  logic signed [     AWidth-1:0] a_re_i,
     input  logic signed [     AWidth-1:0] a_im_i,
@@ -27,10 +26,6 @@ module ckd_wgt_cmul_wide #(
   logic [MulLatency-1:0] valid_q;
   logic product_valid;
   logic [MulLatency-1:0] conj_q;
-  logic signed [ProductWidth-1:0] re_re_masked;
-  logic signed [ProductWidth-1:0] im_im_masked;
-  logic signed [ProductWidth-1:0] im_re_masked;
-  logic signed [ProductWidth-1:0] re_im_masked;
   logic signed [ProductWidth:0] re_q;
   logic signed [ProductWidth:0] im_q;
 
@@ -107,21 +102,15 @@ module ckd_wgt_cmul_wide #(
     conj_q <= {conj_q[MulLatency-2:0], conj_i};
   end
 
-  // products of a disabled lane are cut before the sum
-  assign re_re_masked = enable_i ? re_re : '0;
-  assign im_im_masked = enable_i ? im_im : '0;
-  assign im_re_masked = enable_i ? im_re : '0;
-  assign re_im_masked = enable_i ? re_im : '0;
-
   // complex sum, one stage after the products
   always_ff @(posedge clk_i) begin
     if (product_valid) begin
       if (conj_q[MulLatency-1]) begin
-        re_q <= (ProductWidth + 1)'(re_re_masked) + (ProductWidth + 1)'(im_im_masked);
-        im_q <= (ProductWidth + 1)'(im_re_masked) - (ProductWidth + 1)'(re_im_masked);
+        re_q <= (ProductWidth + 1)'(re_re) + (ProductWidth + 1)'(im_im);
+        im_q <= (ProductWidth + 1)'(im_re) - (ProductWidth + 1)'(re_im);
       end else begin
-        re_q <= (ProductWidth + 1)'(re_re_masked) - (ProductWidth + 1)'(im_im_masked);
-        im_q <= (ProductWidth + 1)'(im_re_masked) + (ProductWidth + 1)'(re_im_masked);
+        re_q <= (ProductWidth + 1)'(re_re) - (ProductWidth + 1)'(im_im);
+        im_q <= (ProductWidth + 1)'(im_re) + (ProductWidth + 1)'(re_im);
       end
     end
   end
@@ -130,11 +119,9 @@ module ckd_wgt_cmul_wide #(
   assign im_o = im_q;
 
 `ifndef SYNTHESIS
-  disabled_lane_cut :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !enable_i |-> re_re_masked == '0 && im_im_masked == '0 && im_re_masked == '0 &&
-                  re_im_masked == '0)
-  else $error("ckd_wgt_cmul_wide: a disabled lane reached the sum");
+  conj_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(conj_i))
+  else $error("ckd_wgt_cmul_wide: conjugate select unknown on a valid op");
 `endif
 
 endmodule

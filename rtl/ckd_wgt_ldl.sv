@@ -354,18 +354,17 @@ module ckd_wgt_ldl
       .BWidth   (DiagWidth),
       .MulStages(MulLatency)
   ) u_schur (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .flush_i (flush_i),
-      .valid_i (schur_issue.valid),
-      .enable_i(1'b1),
-      .conj_i  (1'b1),
-      .a_re_i  (schur_l.re),
-      .a_im_i  (schur_l.im),
-      .b_re_i  (schur_s.re),
-      .b_im_i  (schur_s.im),
-      .re_o    (schur_re),
-      .im_o    (schur_im)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .valid_i(schur_issue.valid),
+      .conj_i (1'b1),
+      .a_re_i (schur_l.re),
+      .a_im_i (schur_l.im),
+      .b_re_i (schur_s.re),
+      .b_im_i (schur_s.im),
+      .re_o   (schur_re),
+      .im_o   (schur_im)
   );
 
   ckd_wgt_shift #(

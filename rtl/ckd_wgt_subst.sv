@@ -366,18 +366,17 @@ module ckd_wgt_subst
         .BWidth   (LWidth),
         .MulStages(MulLatency)
     ) u_cmul (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .flush_i (flush_i),
-        .valid_i (issue.valid && enable[issue.sel]),
-        .enable_i(1'b1),
-        .conj_i  (issue.back),
-        .a_re_i  (operand_re),
-        .a_im_i  (operand_im),
-        .b_re_i  (lq.re),
-        .b_im_i  (lq.im),
-        .re_o    (product_re),
-        .im_o    (product_im)
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(flush_i),
+        .valid_i(issue.valid && enable[issue.sel]),
+        .conj_i (issue.back),
+        .a_re_i (operand_re),
+        .a_im_i (operand_im),
+        .b_re_i (lq.re),
+        .b_im_i (lq.im),
+        .re_o   (product_re),
+        .im_o   (product_im)
     );
 
     ckd_wgt_shift #(
