@@ -33,11 +33,14 @@ module ckd_wgt_build
   localparam int unsigned ScaleStep = 0;
   localparam int unsigned ProductLatency = 2;
   localparam int unsigned ProductStep = ScaleStep + Size;
+  localparam int unsigned OffIssueStep = ProductStep + Size + 1;
   localparam int unsigned SumStep = ProductStep + ProductLatency + 1;
+  localparam int unsigned OffSumStep = OffIssueStep + ProductLatency + 1;
   localparam int unsigned MaxStep = SumStep + Size;
   localparam int unsigned ExpStep = MaxStep + 1;
   localparam int unsigned NormStep = ExpStep + 1;
-  localparam int unsigned Steps = NormStep + Entries;
+  localparam int unsigned DiagNormStep = NormStep + OffEntries;
+  localparam int unsigned Steps = DiagNormStep + Size;
   localparam int unsigned StoreStep = ScaleStep + ProductLatency + Size;
   localparam int unsigned StepWidth = unsigned'($clog2(Steps + 1));
   localparam int unsigned AWidth = 40;
@@ -64,8 +67,8 @@ module ckd_wgt_build
     logic signed [GainWidth-1:0] re;
   } gain_t;
 
-  // lower triangle, diagonal first so that the exponent is known early:
-  // (0,0) (1,1) (2,2) (3,3) (1,0) (2,0) (2,1) (3,0) (3,1) (3,2)
+  // lower triangle, diagonal first so that the exponent is known before the
+  // first off-diagonal sum: (0,0) (1,1) (2,2) (3,3) (1,0) (2,0) (2,1) (3,0) (3,1) (3,2)
   localparam logic [Entries-1:0][1:0] RowOf = {
     2'd3, 2'd3, 2'd3, 2'd2, 2'd2, 2'd1, 2'd3, 2'd2, 2'd1, 2'd0
   };
@@ -81,7 +84,8 @@ module ckd_wgt_build
   logic [Size-1:0][DiagWidth-1:0] r_diag_q;
   c32_t [OffEntries-1:0] r_off_q;
   logic [ScaleWidth-1:0] scale_q;
-  c40_acc_t [Entries-1:0] a_q;
+  logic [Size-1:0][AWidth-1:0] diag_sum_q;
+  c40_acc_t sum_q;
   half_t [1:0] half_q;
   logic [AWidth-1:0] largest_q;
   logic signed [NormWidth-1:0] t_q;
@@ -130,6 +134,7 @@ module ckd_wgt_build
   // antenna by antenna, then forms the entries of h times h^H
   logic [3:0] entry_issue;
   logic [3:0] entry_out;
+  logic sum_valid;
   logic scale_issue;
   logic [1:0] antenna;
   logic scale_valid;
@@ -141,10 +146,30 @@ module ckd_wgt_build
   assign scale_valid = run && (step >= StepWidth'(ScaleStep + ProductLatency)) &&
       (step < StepWidth'(ScaleStep + ProductLatency + Size));
   assign antenna_out = 2'(step - StepWidth'(ScaleStep + ProductLatency));
-  assign entry_issue =
-      (step >= StepWidth'(ProductStep) && step < StepWidth'(ProductStep + Entries)) ?
-      4'(step - StepWidth'(ProductStep)) : 4'(Entries - 1);
-  assign entry_out = 4'(step - StepWidth'(SumStep));
+
+  // diagonal entries on steps 4 to 7 and off-diagonal ones on 9 to 14, so
+  // that each off-diagonal sum is scaled on the step after it is formed
+  always_comb begin
+    entry_issue = 4'(Entries - 1);
+    if (step >= StepWidth'(ProductStep) && step < StepWidth'(ProductStep + Size)) begin
+      entry_issue = 4'(step - StepWidth'(ProductStep));
+    end else if (step >= StepWidth'(OffIssueStep) &&
+                 step < StepWidth'(OffIssueStep + OffEntries)) begin
+      entry_issue = 4'(step - StepWidth'(OffIssueStep - Size));
+    end
+  end
+
+  always_comb begin
+    entry_out = 4'(Entries - 1);
+    sum_valid = 1'b0;
+    if (step >= StepWidth'(SumStep) && step < StepWidth'(SumStep + Size)) begin
+      entry_out = 4'(step - StepWidth'(SumStep));
+      sum_valid = run;
+    end else if (step >= StepWidth'(OffSumStep) && step < StepWidth'(OffSumStep + OffEntries)) begin
+      entry_out = 4'(step - StepWidth'(OffSumStep - Size));
+      sum_valid = run;
+    end
+  end
 
   for (genvar l = 0; l < MaxLayers; l++) begin : g_lane
     cplx16_t operand_a;
@@ -275,11 +300,16 @@ module ckd_wgt_build
     end
   end
 
+  // a diagonal sum waits for the exponent, an off-diagonal one is scaled next
   always_ff @(posedge clk_i) begin
-    if (run && step >= StepWidth'(SumStep) && step < StepWidth'(SumStep + Entries)) begin
-      a_q[entry_out].re <= AWidth'(half_q[0].re) + AWidth'(half_q[1].re) + (AWidth'(r_re) <<< 6);
-      a_q[entry_out].im <= (row_out == col_out) ? '0 :
-          AWidth'(half_q[0].im) + AWidth'(half_q[1].im) + (AWidth'(r_im) <<< 6);
+    if (sum_valid) begin
+      if (row_out == col_out) begin
+        diag_sum_q[row_out] <= AWidth'(half_q[0].re) + AWidth'(half_q[1].re) +
+            (AWidth'(r_re) <<< 6);
+      end else begin
+        sum_q.re <= AWidth'(half_q[0].re) + AWidth'(half_q[1].re) + (AWidth'(r_re) <<< 6);
+        sum_q.im <= AWidth'(half_q[0].im) + AWidth'(half_q[1].im) + (AWidth'(r_im) <<< 6);
+      end
     end
   end
 
@@ -288,8 +318,8 @@ module ckd_wgt_build
     if (run && step == StepWidth'(MaxStep)) begin
       logic [AWidth-1:0] upper;
       logic [AWidth-1:0] lower;
-      upper = (a_q[0].re > a_q[1].re) ? a_q[0].re : a_q[1].re;
-      lower = (a_q[2].re > a_q[3].re) ? a_q[2].re : a_q[3].re;
+      upper = (diag_sum_q[0] > diag_sum_q[1]) ? diag_sum_q[0] : diag_sum_q[1];
+      lower = (diag_sum_q[2] > diag_sum_q[3]) ? diag_sum_q[2] : diag_sum_q[3];
       largest_q <= (upper > lower) ? upper : lower;
     end
   end
@@ -309,13 +339,24 @@ module ckd_wgt_build
     end
   end
 
-  // lower triangle of A scaled by 2^-2t, one entry per step
+  // lower triangle of A scaled by 2^-2t, one entry per step, the
+  // off-diagonal entries first
   logic [3:0] norm_entry;
   logic norm_valid;
+  c40_acc_t norm_in;
   logic [DiagWidth-1:0] norm_re;
   logic [DiagWidth-1:0] norm_im;
 
-  assign norm_entry = 4'(step - StepWidth'(NormStep));
+  always_comb begin
+    norm_entry = 4'(step - StepWidth'(NormStep - Size));
+    norm_in = sum_q;
+    if (step >= StepWidth'(DiagNormStep)) begin
+      norm_entry = 4'(step - StepWidth'(DiagNormStep));
+      norm_in.re = diag_sum_q[norm_entry[1:0]];
+      norm_in.im = '0;
+    end
+  end
+
   assign norm_valid = run && (step >= StepWidth'(NormStep));
 
   ckd_wgt_shift #(
@@ -324,7 +365,7 @@ module ckd_wgt_build
       .ShiftWidth(ShiftWidth),
       .MaxLeft   (MaxLeft)
   ) u_norm_re (
-      .value_i(a_q[norm_entry].re),
+      .value_i(norm_in.re),
       .shift_i(ShiftWidth'(t_q) <<< 1),
       .value_o(norm_re)
   );
@@ -335,7 +376,7 @@ module ckd_wgt_build
       .ShiftWidth(ShiftWidth),
       .MaxLeft   (MaxLeft)
   ) u_norm_im (
-      .value_i(a_q[norm_entry].im),
+      .value_i(norm_in.im),
       .shift_i(ShiftWidth'(t_q) <<< 1),
       .value_o(norm_im)
   );
@@ -381,7 +422,7 @@ module ckd_wgt_build
 
   disabled_antenna_contributes_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run && step >= StepWidth'(SumStep) && step < StepWidth'(SumStep + Entries) &&
+    sum_valid &&
     !(job_i.antenna_enable[row_out] && job_i.antenna_enable[col_out]) |->
       half_q[0] == '0 && half_q[1] == '0 && r_re == '0 && r_im == '0)
   else $error("ckd_wgt_build: a disabled antenna reached the sum");
@@ -389,7 +430,8 @@ module ckd_wgt_build
   diagonal_not_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     run && step == StepWidth'(MaxStep) |->
-      !a_q[0].re[AWidth-1] && !a_q[1].re[AWidth-1] && !a_q[2].re[AWidth-1] && !a_q[3].re[AWidth-1])
+      !diag_sum_q[0][AWidth-1] && !diag_sum_q[1][AWidth-1] && !diag_sum_q[2][AWidth-1] &&
+      !diag_sum_q[3][AWidth-1])
   else $error("ckd_wgt_build: negative diagonal");
 
   exponent_in_range :
