@@ -496,10 +496,12 @@ in the two engines, and in two stages in the output stage.
 
 **Build.** Each layer lane has one complex multiplier. On steps 0 to 3 it
 scales the lane's H by the data scale g, one antenna per step, and the
-rounded result replaces the raw H in the same registers. From step 4 it forms
-the ten entries of H·Hᴴ, the diagonal first, so the normalization exponent t
-is known on step 12 while the last entries are still being summed. One
-shifter pair then scales one entry per step by 2^-2t on steps 13 to 22.
+rounded result replaces the raw H in the same registers. It then forms the
+entries of H·Hᴴ, the diagonal on steps 4 to 7 and the rest on steps 9 to 14.
+The normalization exponent t is known on step 13, when the first
+off-diagonal sum is ready, so one shifter pair scales each off-diagonal sum by
+2^-2t on the step after it is formed (steps 13 to 18) and only the four
+diagonal sums are kept, to be scaled on steps 19 to 22.
 
 **LDL engine.** Three pipelined units each take one op per cycle. The pivot
 unit reads D_k and writes Y_k and b_k 13 cycles later, the column unit writes

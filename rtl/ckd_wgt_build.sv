@@ -174,7 +174,6 @@ module ckd_wgt_build
   for (genvar l = 0; l < MaxLayers; l++) begin : g_lane
     cplx16_t operand_a;
     gain_t operand_b;
-    logic [2*CmulWidth-1:0] cmul_out;
     logic signed [CmulWidth-1:0] cmul_re;
     logic signed [CmulWidth-1:0] cmul_im;
     logic signed [15:0] scaled_re;
@@ -192,22 +191,37 @@ module ckd_wgt_build
       end
     end
 
-    ckd_cmul #(
-        .AWidth  (16),
-        .BWidth  (GainWidth),
-        .OutWidth(CmulWidth),
-        .Shift   (0)
-    ) u_cmul (
-        .clk_i (clk_i),
-        .en_i  (run && job_i.layer_enable[l]),
-        .conj_i(1'b1),
-        .a_i   (operand_a),
-        .b_i   (operand_b),
-        .p_o   (cmul_out)
-    );
+    // a conj(b) from three products, each a short pre-add and one multiply:
+    // k1 = b_re (a_re + a_im), k2 = a_re (-b_im - b_re), k3 = a_im (b_re - b_im),
+    // re = k1 - k3, im = k1 + k2, exact in CmulWidth bits
+    logic enable;
+    logic signed [16:0] a_sum;
+    logic signed [GainWidth:0] b_negated_sum;
+    logic signed [GainWidth:0] b_difference;
+    logic signed [CmulWidth-1:0] k1_q;
+    logic signed [CmulWidth-1:0] k2_q;
+    logic signed [CmulWidth-1:0] k3_q;
 
-    assign cmul_re = $signed(cmul_out[CmulWidth-1:0]);
-    assign cmul_im = $signed(cmul_out[2*CmulWidth-1:CmulWidth]);
+    assign enable = run && job_i.layer_enable[l];
+    assign a_sum = 17'(operand_a.i) + 17'(operand_a.q);
+    assign b_negated_sum = -(GainWidth + 1)'(operand_b.im) - (GainWidth + 1)'(operand_b.re);
+    assign b_difference = (GainWidth + 1)'(operand_b.re) - (GainWidth + 1)'(operand_b.im);
+
+    always_ff @(posedge clk_i) begin
+      if (enable) begin
+        k1_q <= CmulWidth'(operand_b.re) * CmulWidth'(a_sum);
+        k2_q <= CmulWidth'(operand_a.i) * CmulWidth'(b_negated_sum);
+        k3_q <= CmulWidth'(operand_a.q) * CmulWidth'(b_difference);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (enable) begin
+        cmul_re <= CmulWidth'(k1_q - k3_q);
+        cmul_im <= CmulWidth'(k1_q + k2_q);
+      end
+    end
+
     assign product[l] = {ProductWidth'(cmul_im), ProductWidth'(cmul_re)};
 
     ckd_wgt_shift #(

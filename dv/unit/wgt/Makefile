@@ -5,7 +5,7 @@ PYTHON  ?= python3
 SEEDS   ?= 1 2 3
 JOBS    ?= 6
 
-SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_wgt_pkg.sv $(RTL)/ckd_lzc.sv $(RTL)/ckd_cmul.sv \
+SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_wgt_pkg.sv $(RTL)/ckd_lzc.sv \
            $(RTL)/ckd_recip.sv $(RTL)/ckd_fifo.sv $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_wgt_mul.sv \
            $(RTL)/ckd_wgt_cmul_wide.sv $(RTL)/ckd_wgt_shift.sv $(RTL)/ckd_wgt_ctrl.sv \
            $(RTL)/ckd_wgt_seq.sv $(RTL)/ckd_wgt_build.sv $(RTL)/ckd_wgt_ldl_pkg.sv \
