@@ -31,13 +31,14 @@ module ckd_wgt_ldl
   localparam int unsigned RefineStage = ErrorDone + 1;
   localparam int unsigned RefineDone = RefineStage + MulLatency;
   localparam int unsigned ResultStage = RefineDone + 1;
-  localparam int unsigned ColumnStages = MulLatency;
+  localparam int unsigned ColumnStages = MulLatency + 1;
   localparam int unsigned SchurStages = MulLatency + 2;
   localparam int unsigned ErrorWidth = 48;
   localparam int unsigned LzcWidth = unsigned'($clog2(DiagWidth + 1));
   localparam int unsigned ColumnWidth = DiagWidth + RecipWidth + 1;
   localparam int unsigned SchurWidth = LWidth + DiagWidth + 1;
   localparam int unsigned RoundedWidth = SchurWidth - 6;
+  localparam int unsigned ArrayWidth = DiagWidth + RecipWidth + 2;
 
   typedef struct packed {
     logic valid;
@@ -238,62 +239,90 @@ module ckd_wgt_ldl
       {{(ErrorWidth - 14) {1'b0}}, pivot_y_q[ResultStage], 16'h0}
   ) + pivot_correction_q;
 
-  // column of L: Lq_ik = sat(rnd(S_ik Y_k, s_k), 24)
-  // the unit reads only the fields it needs at each stage
+  // column and schur ops share one complex multiplier, on steps of the op
+  // table that never meet; a column op is S_ik (Y_k + 0j), a schur op is
+  // Lq_ik conj(S_jk)
+  // the units read only the fields they need at each stage
   /* verilator lint_off UNUSEDSIGNAL */
   issued_t [ColumnStages-1:0] column_q;
+  issued_t [SchurStages-1:0] schur_q;
   c32_t column_s;
   logic [RecipWidth-1:0] column_y;
-  logic signed [ColumnWidth-1:0] column_re;
-  logic signed [ColumnWidth-1:0] column_im;
-  logic signed [LWidth-1:0] lq_re;
-  logic signed [LWidth-1:0] lq_im;
-  logic [PivotExpWidth-1:0] column_shift_amount;
+  c24_t schur_l;
+  c32_t schur_s;
+  logic array_conj;
+  logic signed [DiagWidth-1:0] array_a_re;
+  logic signed [DiagWidth-1:0] array_a_im;
+  logic signed [RecipWidth:0] array_b_re;
+  logic signed [RecipWidth:0] array_b_im;
+  logic signed [ArrayWidth-1:0] array_re;
+  logic signed [ArrayWidth-1:0] array_im;
   issued_t column_done;
+  issued_t schur_round;
+  issued_t schur_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign column_s = off_q[column_issue.slot][off_index(column_issue.row, column_issue.k)];
   assign column_y = y_q[column_issue.slot][column_issue.k];
-  assign column_done = column_q[MulLatency-1];
-  assign column_shift_amount = column_shift(b_q[column_done.slot][column_done.k]);
+  assign schur_l = lq_q[schur_issue.slot][off_index(schur_issue.row, schur_issue.k)];
+  assign schur_s = off_q[schur_issue.slot][off_index(schur_issue.col, schur_issue.k)];
+  assign column_done = column_q[ColumnStages-1];
+  assign schur_round = schur_q[MulLatency];
+  assign schur_done = schur_q[MulLatency+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       column_q <= '0;
+      schur_q  <= '0;
     end else if (flush_i) begin
       column_q <= '0;
+      schur_q  <= '0;
     end else begin
       column_q <= {column_q[ColumnStages-2:0], column_issue};
+      schur_q  <= {schur_q[SchurStages-2:0], schur_issue};
     end
   end
 
-  ckd_wgt_mul #(
-      .AWidth(DiagWidth),
-      .BWidth(RecipWidth + 1),
-      .Stages(MulLatency)
-  ) u_column_re (
+  always_comb begin
+    if (column_issue.valid) begin
+      array_conj = 1'b0;
+      array_a_re = column_s.re;
+      array_a_im = column_s.im;
+      array_b_re = {1'b0, column_y};
+      array_b_im = '0;
+    end else begin
+      array_conj = 1'b1;
+      array_a_re = DiagWidth'(schur_l.re);
+      array_a_im = DiagWidth'(schur_l.im);
+      array_b_re = (RecipWidth + 1)'(schur_s.re);
+      array_b_im = (RecipWidth + 1)'(schur_s.im);
+    end
+  end
+
+  ckd_wgt_cmul_wide #(
+      .AWidth   (DiagWidth),
+      .BWidth   (RecipWidth + 1),
+      .MulStages(MulLatency)
+  ) u_array (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(flush_i),
-      .valid_i(column_issue.valid),
-      .a_i    (column_s.re),
-      .b_i    ({1'b0, column_y}),
-      .p_o    (column_re)
+      .valid_i(column_issue.valid || schur_issue.valid),
+      .conj_i (array_conj),
+      .a_re_i (array_a_re),
+      .a_im_i (array_a_im),
+      .b_re_i (array_b_re),
+      .b_im_i (array_b_im),
+      .re_o   (array_re),
+      .im_o   (array_im)
   );
 
-  ckd_wgt_mul #(
-      .AWidth(DiagWidth),
-      .BWidth(RecipWidth + 1),
-      .Stages(MulLatency)
-  ) u_column_im (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .valid_i(column_issue.valid),
-      .a_i    (column_s.im),
-      .b_i    ({1'b0, column_y}),
-      .p_o    (column_im)
-  );
+  // column of L: Lq_ik = sat(rnd(S_ik Y_k, s_k), 24)
+  logic signed [LWidth-1:0] lq_re;
+  logic signed [LWidth-1:0] lq_im;
+  logic [PivotExpWidth-1:0] column_shift_amount;
+
+  assign column_shift_amount = column_shift(b_q[column_done.slot][column_done.k]);
 
   ckd_wgt_shift #(
       .InWidth   (ColumnWidth),
@@ -301,7 +330,7 @@ module ckd_wgt_ldl
       .ShiftWidth(PivotExpWidth + 1),
       .MaxLeft   (0)
   ) u_column_round_re (
-      .value_i(column_re),
+      .value_i(ColumnWidth'(array_re)),
       .shift_i({1'b0, column_shift_amount}),
       .value_o(lq_re)
   );
@@ -312,15 +341,12 @@ module ckd_wgt_ldl
       .ShiftWidth(PivotExpWidth + 1),
       .MaxLeft   (0)
   ) u_column_round_im (
-      .value_i(column_im),
+      .value_i(ColumnWidth'(array_im)),
       .shift_i({1'b0, column_shift_amount}),
       .value_o(lq_im)
   );
 
   // schur update: S_ij = sat(S_ij - rnd(Lq_ik conj(S_jk), f_k), 32)
-  issued_t [SchurStages-1:0] schur_q;
-  c24_t schur_l;
-  c32_t schur_s;
   logic signed [SchurWidth-1:0] schur_re;
   logic signed [SchurWidth-1:0] schur_im;
   logic signed [RoundedWidth-1:0] rounded_re;
@@ -328,44 +354,10 @@ module ckd_wgt_ldl
   logic signed [RoundedWidth-1:0] rounded_re_q;
   logic signed [RoundedWidth-1:0] rounded_im_q;
   logic [PivotExpWidth-1:0] schur_shift_amount;
-  /* verilator lint_off UNUSEDSIGNAL */
-  issued_t schur_round;
-  issued_t schur_done;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign schur_l = lq_q[schur_issue.slot][off_index(schur_issue.row, schur_issue.k)];
-  assign schur_s = off_q[schur_issue.slot][off_index(schur_issue.col, schur_issue.k)];
-  assign schur_round = schur_q[MulLatency];
-  assign schur_done = schur_q[MulLatency+1];
+  assign schur_re = SchurWidth'(array_re);
+  assign schur_im = SchurWidth'(array_im);
   assign schur_shift_amount = row_shift(b_q[schur_round.slot][schur_round.k]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      schur_q <= '0;
-    end else if (flush_i) begin
-      schur_q <= '0;
-    end else begin
-      schur_q <= {schur_q[SchurStages-2:0], schur_issue};
-    end
-  end
-
-  ckd_wgt_cmul_wide #(
-      .AWidth   (LWidth),
-      .BWidth   (DiagWidth),
-      .MulStages(MulLatency)
-  ) u_schur (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .valid_i(schur_issue.valid),
-      .conj_i (1'b1),
-      .a_re_i (schur_l.re),
-      .a_im_i (schur_l.im),
-      .b_re_i (schur_s.re),
-      .b_im_i (schur_s.im),
-      .re_o   (schur_re),
-      .im_o   (schur_im)
-  );
 
   ckd_wgt_shift #(
       .InWidth   (SchurWidth),
@@ -503,6 +495,10 @@ module ckd_wgt_ldl
       (!schur_issue.valid || (job_i.antenna_enable[schur_issue.row] &&
                               job_i.antenna_enable[schur_issue.col])))
   else $error("ckd_wgt_ldl: op issued on an unused antenna");
+
+  array_ops_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(column_issue.valid && schur_issue.valid))
+  else $error("ckd_wgt_ldl: column and schur ops on one step");
 
   no_issue_at_frame_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

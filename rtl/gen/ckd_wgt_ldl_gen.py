@@ -2,8 +2,9 @@
 """Write rtl/ckd_wgt_ldl_pkg.sv, the op table of the ckd_wgt LDL engine.
 
 One solve's 4x4 LDL is a chain of pivots, column scalings and Schur updates.
-The chain is placed op by op, as early as its operands allow, on three
-pipelined units that each take one op per cycle. A new solve enters every
+The chain is placed op by op, as early as its operands allow, on two
+pipelined units that each take one op per cycle: the pivot unit, and the
+complex multiplier that serves both the column scalings and the Schur updates. A new solve enters every
 frame of STEPS cycles, so a unit's ops must fall on different steps of the
 frame. The table gives, per unit and frame step, the op and the age (in
 frames) of the solve it works on. The last step of a frame is kept free,
@@ -18,29 +19,31 @@ SCRIPT = "rtl/gen/ckd_wgt_ldl_gen.py"
 DEFAULT_OUTPUT = pathlib.Path(__file__).resolve().parents[1] / "ckd_wgt_ldl_pkg.sv"
 
 SIZE = 4
-STEPS = 27
+STEPS = 28
 SLOTS = 3
 
 # issue to result available, in cycles
 PIVOT_LATENCY = 14
-COLUMN_LATENCY = 3
+COLUMN_LATENCY = 4
 SCHUR_LATENCY = 5
 # a schur update reads the entry it changes this many cycles after issue
 SCHUR_READ = 4
 
 UNITS = ("pivot", "column", "schur")
+# the unit whose issue steps each kind of op takes
+RESOURCE = {"pivot": "pivot", "column": "array", "schur": "array"}
 
 
 def schedule():
-    busy = {unit: {STEPS - 1} for unit in UNITS}
+    busy = {resource: {STEPS - 1} for resource in set(RESOURCE.values())}
     ops = {unit: [] for unit in UNITS}
     updated = {}
 
     def place(unit, earliest, op):
         time = earliest
-        while time % STEPS in busy[unit]:
+        while time % STEPS in busy[RESOURCE[unit]]:
             time += 1
-        busy[unit].add(time % STEPS)
+        busy[RESOURCE[unit]].add(time % STEPS)
         ops[unit].append((time,) + op)
         return time
 
