@@ -450,7 +450,7 @@ Weight solver
 ckd_wgt is a chain of four stages: the matrix build, the LDL engine, the
 substitution engine and the output stage. The build and the output stage work
 on one solve at a time with a step counter. The two engines run in frames
-(27 cycles in the LDL engine, 32 in the substitution engine) and hold several
+(28 cycles in the LDL engine, 32 in the substitution engine) and hold several
 solves at once, each at a different point of a fixed schedule, so that one set
 of multipliers serves every solve in the engine. A solve enters an engine only
 at a frame boundary, and the oldest solve leaves there. A frame that ends
@@ -478,8 +478,8 @@ substitution engine X and β. The tag, the CFO and t ride along with each.
      - step counter
    * - LDL
      - 3
-     - pivot unit (one ckd_recip, 33×17 and 48×17), column unit (two 32×33),
-       Schur unit (one complex 24×32)
+     - pivot unit (one ckd_recip, 33×17 and 48×17), one complex 32×33 for
+       the column and Schur ops
      - op table ``ckd_wgt_ldl_pkg``
    * - substitutions
      - 2
@@ -503,17 +503,20 @@ off-diagonal sum is ready, so one shifter pair scales each off-diagonal sum by
 2^-2t on the step after it is formed (steps 13 to 18) and only the four
 diagonal sums are kept, to be scaled on steps 19 to 22.
 
-**LDL engine.** Three pipelined units each take one op per cycle. The pivot
-unit reads D_k and writes Y_k and b_k 13 cycles later, the column unit writes
-Lq_ik 2 cycles after issue, and the Schur unit reads the entry it changes 4
-cycles after issue and writes it in the same cycle. The op table gives, for
-every step of the frame and every unit, the op and the age in frames of the
-solve it works on. The solve of age a is held in slot head − a of the solve
-registers (S, Lq, Y and b, with the tag, CFO and t that pass through). The
-table is written by ``rtl/gen/ckd_wgt_ldl_gen.py``, which places one solve's
-chain op by op as early as its operands allow on a step that no other op of
-the same unit uses, and keeps the last step of the frame free for waiting.
-The chain takes 80 cycles, within the three frames of a solve's stay.
+**LDL engine.** Two pipelined units each take one op per cycle: the pivot
+unit, and one complex multiplier that serves both the column ops and the Schur
+updates. The pivot unit reads D_k and writes Y_k and b_k 13 cycles later. A
+column op multiplies S_ik by Y_k as a complex number with a zero imaginary
+part and writes Lq_ik 3 cycles after issue. A Schur op reads the entry it
+changes 4 cycles after issue and writes it in the same cycle. The op table
+gives, for every step of the frame, the pivot, column and Schur op and the age
+in frames of the solve each works on. The solve of age a is held in slot
+head − a of the solve registers (S, Lq, Y and b, with the tag, CFO and t that
+pass through). The table is written by ``rtl/gen/ckd_wgt_ldl_gen.py``, which
+places one solve's chain op by op as early as its operands allow on a step
+that no other op of the same unit uses, and keeps the last step of the frame
+free for waiting. The chain takes 83 cycles, within the three 28-cycle frames
+of a solve's stay.
 
 **Substitution engine.** The forward substitution of the newer solve and the
 back substitution and bias of the older one share two lanes, each of which

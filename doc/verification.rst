@@ -576,7 +576,7 @@ Results
      - Value
      - Measured by
    * - Use case 1 job, descriptor fetch to record (limit 90,000)
-     - 77,527 cycles
+     - 78,745 cycles
      - ``make tb-test``, ``case_full_band_uc1``
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
      - 8.1 %
@@ -604,7 +604,7 @@ Results
      - 99.93 % lowest of 73 layers
      - ``make accuracy``
    * - ckd_wgt initiation interval (limit 32 cycles)
-     - 27 cycles
+     - 32 cycles
      - ``make unit-test``, ``dv/unit/wgt``
 
 Not yet run or written

@@ -93,13 +93,13 @@ doc/known_issues.rst lists what does not work yet.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 77,527 cycles | `make tb-test`, `case_full_band_uc1` |
+| Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 78,745 cycles | `make tb-test`, `case_full_band_uc1` |
 | Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.1 % | `make tb-test`, `light_load` |
 | Use case 5, the job after an abort with bursts in flight against the same job run alone | identical LLR image and record, no write outside the LLR regions, at 5 abort points for each of 4 seeds | `make tb-test`, `abort_in_flight` |
 | LLRs and records of every model case (CP-OFDM and DFT-s-OFDM) against the fixed-point model | within 1 LSB on every case | `make tb-test` |
 | Use case 2, RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 288 layers | `make accuracy` |
 | Use case 2, RTL LLR sign agreement with the float model where its raw BER is below 1 %, limit 99.5 % | 99.93 % lowest of 73 layers | `make accuracy` |
 | Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
-| ckd_wgt solve initiation interval, limit 32 cycles | 27 cycles | `make unit-test` |
+| ckd_wgt solve initiation interval, limit 32 cycles | 32 cycles | `make unit-test` |
 
 doc/verification.rst describes the tests.
