@@ -46,38 +46,30 @@ Missed targets
   flip-flops for ``make synth`` of ``ckd_top``. The sum is not a top-level
   figure, because the top has not been synthesized to the end. The largest
   units are ckd_wgt, ckd_fint, ckd_tdec, ckd_eq and ckd_ls.
-* ckd_wgt holds about a quarter of the cells. The LDL and substitution
-  engines share their multipliers between solves, but the substitution
-  engine keeps Z, X and the
-  accumulators of both its solves in registers, every limb multiplier
-  registers its partial products, and the build and output stages keep
-  multipliers of their own. ``make synth SYNTH_TOPS=ckd_wgt`` still ends with
-  abc stopped by the kernel on the shared build machines, so the stages were
-  synthesized as tops of their own with the same settings. Each meets
-  2.78 ns before placement with at least 699 ps of setup slack, and together
-  they hold about 644,000 cells and 30,400 registers.
+* ckd_wgt is still well above the size it was given, about 250,000 cells and
+  8,000 flip-flops. Its multipliers are now shared: each layer lane of the
+  build forms the data scale and H·Hᴴ on one complex multiplier of three
+  products, the substitution engine runs two layers per lane, the LDL engine
+  runs its column and Schur ops on one complex multiplier, and the output
+  stage lends its multiplier and reciprocal to the segment mean. The solve
+  state is still held in flops: the accumulators and the copy of Z in the
+  substitution engine (4,416 bits), the three solve slots of the LDL engine
+  (3 × 1,037 bits), the copy of X in the output stage (1,280 bits) and the
+  matrix registers of the build. Each of these arrays is read and written on
+  several ports in one cycle and is below the 4,096 bits at which
+  ``ckd_ram_1r1w`` chooses a macro, so moving it into a register file needs a
+  new schedule. The limb multipliers of the two engines still register their
+  partial products.
 
-  .. list-table::
-     :header-rows: 1
-
-     * - Top (``make synth SYNTH_TOPS=...``)
-       - Cells
-       - Registers
-     * - ckd_wgt_build
-       - 114,772
-       - 4,400
-     * - ckd_wgt_ldl
-       - 116,749
-       - 5,327
-     * - ckd_wgt_subst
-       - 334,388
-       - 16,406
-     * - ckd_wgt_out
-       - 77,943
-       - 4,259
-
-  Moving Z, X and the accumulators into register files and running the build
-  and output multiplies on the shared units are the open steps.
+  The present RTL has not been synthesized yet. Before the multipliers were
+  shared, the stages synthesized as tops of their own (``make synth
+  SYNTH_TOPS=...``) held 114,772 (ckd_wgt_build), 116,749 (ckd_wgt_ldl), 334,388 (ckd_wgt_subst) and
+  77,943 (ckd_wgt_out) cells, about 644,000 cells and 30,400 registers in
+  all, and ``make synth SYNTH_TOPS=ckd_wgt`` was stopped by the kernel in abc.
+  An intermediate state, with the build's scaling on its complex multipliers
+  and the output stage rounding one layer per step, gave 67,886 cells and
+  3,428 registers for ckd_wgt_build and 61,050 cells and 3,851 registers for
+  ckd_wgt_out, with at least 823 ps of setup slack.
 * ckd_tdec is the third largest unit. Synthesized alone (``make synth
   SYNTH_TOPS=ckd_tdec``) it holds 292,827 cells, 12,358 flip-flops and 64 macros, with 815 ps of
   setup slack. Its six stage slots and final point keep about 80 adders per
