@@ -474,7 +474,8 @@ substitution engine X and β. The tag, the CFO and t ride along with each.
      - Sequencing
    * - build
      - 1
-     - per layer lane one complex 16×18, for the data scale and for H·Hᴴ
+     - per layer lane one complex 16×18 of three products, for the data
+       scale and for H·Hᴴ
      - step counter
    * - LDL
      - 3
