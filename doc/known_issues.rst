@@ -46,30 +46,23 @@ Missed targets
   flip-flops for ``make synth`` of ``ckd_top``. The sum is not a top-level
   figure, because the top has not been synthesized to the end. The largest
   units are ckd_wgt, ckd_fint, ckd_tdec, ckd_eq and ckd_ls.
-* ckd_wgt is still well above the size it was given, about 250,000 cells and
-  8,000 flip-flops. Its multipliers are now shared: each layer lane of the
-  build forms the data scale and H·Hᴴ on one complex multiplier of three
-  products, the substitution engine runs two layers per lane, the LDL engine
-  runs its column and Schur ops on one complex multiplier, and the output
-  stage lends its multiplier and reciprocal to the segment mean. The solve
-  state is still held in flops: the accumulators and the copy of Z in the
-  substitution engine (4,416 bits), the three solve slots of the LDL engine
-  (3 × 1,037 bits), the copy of X in the output stage (1,280 bits) and the
-  matrix registers of the build. Each of these arrays is read and written on
-  several ports in one cycle and is below the 4,096 bits at which
-  ``ckd_ram_1r1w`` chooses a macro, so moving it into a register file needs a
-  new schedule. The limb multipliers of the two engines still register their
-  partial products.
-
-  The present RTL has not been synthesized yet. Before the multipliers were
-  shared, the stages synthesized as tops of their own (``make synth
-  SYNTH_TOPS=...``) held 114,772 (ckd_wgt_build), 116,749 (ckd_wgt_ldl), 334,388 (ckd_wgt_subst) and
-  77,943 (ckd_wgt_out) cells, about 644,000 cells and 30,400 registers in
-  all, and ``make synth SYNTH_TOPS=ckd_wgt`` was stopped by the kernel in abc.
-  An intermediate state, with the build's scaling on its complex multipliers
-  and the output stage rounding one layer per step, gave 67,886 cells and
-  3,428 registers for ckd_wgt_build and 61,050 cells and 3,851 registers for
-  ckd_wgt_out, with at least 823 ps of setup slack.
+* ckd_wgt is still the largest unit. ``make synth SYNTH_TOPS=ckd_wgt`` gives
+  338,786 cells and 20,808 registers with 193 ps of setup slack, down from
+  about 644,000 cells and 30,400 registers in its four stages synthesized
+  alone before the multipliers were shared. The registers lie in the substitution engine (9,085), the LDL engine
+  (5,138), the output stage (3,284), the build (2,758) and the unit top. The
+  multipliers are shared: each layer lane of the build forms the data scale
+  and H·Hᴴ on one complex multiplier of three products, the substitution
+  engine runs two layers per lane, the LDL engine runs its column and Schur
+  ops on one complex multiplier, and the output stage lends its multiplier
+  and reciprocal to the segment mean. The solve state is still held in flops:
+  the accumulators and the copy of Z in the substitution engine (4,416 bits),
+  the three solve slots of the LDL engine (3 × 1,037 bits), the copy of X in
+  the output stage (1,280 bits) and the matrix registers of the build. Each
+  of these arrays is read and written on several ports in one cycle and is
+  below the 4,096 bits at which ``ckd_ram_1r1w`` chooses a macro, so moving
+  it into a register file needs a new schedule. The limb multipliers of the
+  two engines still register their partial products.
 * ckd_tdec is the third largest unit. Synthesized alone (``make synth
   SYNTH_TOPS=ckd_tdec``) it holds 292,827 cells, 12,358 flip-flops and 64 macros, with 815 ps of
   setup slack. Its six stage slots and final point keep about 80 adders per

@@ -38,8 +38,7 @@ Flow settings
      - In a ``ckd_top`` run every unit, and every stage module of a unit's
        own (``ckd_wgt_subst`` in ``u_wgt``, for example), is kept as a module
        through flattening, so abc maps one of them at a time. Flat mapping of
-       the whole top, and of ckd_wgt alone, does not fit in the machine's
-       memory. Leaf modules are flattened into their parents. A unit run is
+       the whole top does not fit in the machine's memory. Leaf modules are flattened into their parents. A unit run is
        flattened whole.
    * - Constant tables
      - A canonicalize hook (``bmuxmap``) turns constant tables such as the
@@ -127,13 +126,12 @@ It is not reported here because it did not finish.
 The figures below come from ``make synth SYNTH_TOPS=<unit>``, each unit
 synthesized alone with the settings and constraints above, on the unit's
 final RTL. They are not from one run, and three things differ between them.
-The runs of ckd_cmd, ckd_fint, ckd_tint and ckd_cov used ``-booth`` and the
-whole-macro RAM wrappers, and the others did not. ckd_dma, ckd_ls and
+The runs of ckd_cmd, ckd_fint, ckd_tint, ckd_cov and ckd_wgt used ``-booth``
+and the whole-macro RAM wrappers, and the others did not. ckd_dma, ckd_ls and
 ckd_dmrs were measured with the earlier RAM wrappers, which built rows past
-the last whole macro from flops. The ckd_wgt unit run was stopped by the
-kernel in abc at 9.3 GB, so its four stages were synthesized as tops of their
-own and are listed with their sum. Cells count every instance, macros
-included. Registers count edge-triggered flops.
+the last whole macro from flops. The abc step of the ckd_wgt run used about
+7.2 GB. Cells count every instance, macros included. Registers count
+edge-triggered flops.
 
 .. list-table:: Units synthesized alone (``make synth SYNTH_TOPS=<unit>``)
    :header-rows: 1
@@ -179,11 +177,11 @@ included. Registers count edge-triggered flops.
      - 9,777
      - 13
      - 995
-   * - ckd_wgt (sum of ckd_wgt_build, _ldl, _subst, _out)
-     - 643,852
-     - 30,392
-     - 2 (in the unit top, not measured)
-     - 699
+   * - ckd_wgt
+     - 338,786
+     - 20,808
+     - 2
+     - 193
    * - ckd_eq
      - 240,533
      - 8,357
@@ -200,8 +198,8 @@ included. Registers count edge-triggered flops.
      - 0
      - 805
    * - sum
-     - 2,420,043
-     - 126,995
+     - 2,114,977
+     - 117,411
      - 188
      -
    * - budget for ``ckd_top``
@@ -210,7 +208,7 @@ included. Registers count edge-triggered flops.
      -
      - 0
 
-The sum of the units is about twice the cell budget and 1.6 times the
+The sum of the units is about 1.8 times the cell budget and 1.5 times the
 flip-flop budget. Before this release the ten units other than ckd_wgt held
 2.55 million cells alone. No setup path fails in any unit run. Hold slack was
 read from the ckd_tdec run only, where it is 38 ps. A unit run times
