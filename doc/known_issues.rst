@@ -59,38 +59,23 @@ Missed targets
   912 bits) stay flops, because each layer writes its own buffer in the same
   cycle as the others and a 6-word buffer would fill under a fifth of a
   register-file macro.
-* ckd_wgt holds about a quarter of the cells. The LDL and substitution
-  engines share their multipliers between solves, but the substitution
-  engine keeps Z, X and the
-  accumulators of both its solves in registers, every limb multiplier
-  registers its partial products, and the build and output stages keep
-  multipliers of their own. ``make synth SYNTH_TOPS=ckd_wgt`` still ends with
-  abc stopped by the kernel on the shared build machines, so the stages were
-  synthesized as tops of their own with the same settings. Each meets
-  2.78 ns before placement with at least 699 ps of setup slack, and together
-  they hold about 644,000 cells and 30,400 registers.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Top (``make synth SYNTH_TOPS=...``)
-       - Cells
-       - Registers
-     * - ckd_wgt_build
-       - 114,772
-       - 4,400
-     * - ckd_wgt_ldl
-       - 116,749
-       - 5,327
-     * - ckd_wgt_subst
-       - 334,388
-       - 16,406
-     * - ckd_wgt_out
-       - 77,943
-       - 4,259
-
-  Moving Z, X and the accumulators into register files and running the build
-  and output multiplies on the shared units are the open steps.
+* ckd_wgt is still the largest unit. ``make synth SYNTH_TOPS=ckd_wgt`` gives
+  338,786 cells and 20,808 registers with 193 ps of setup slack, down from
+  about 644,000 cells and 30,400 registers in its four stages synthesized
+  alone before the multipliers were shared. The registers lie in the substitution engine (9,085), the LDL engine
+  (5,138), the output stage (3,284), the build (2,758) and the unit top. The
+  multipliers are shared: each layer lane of the build forms the data scale
+  and H·Hᴴ on one complex multiplier of three products, the substitution
+  engine runs two layers per lane, the LDL engine runs its column and Schur
+  ops on one complex multiplier, and the output stage lends its multiplier
+  and reciprocal to the segment mean. The solve state is still held in flops:
+  the accumulators and the copy of Z in the substitution engine (4,416 bits),
+  the three solve slots of the LDL engine (3 × 1,037 bits), the copy of X in
+  the output stage (1,280 bits) and the matrix registers of the build. Each
+  of these arrays is read and written on several ports in one cycle and is
+  below the 4,096 bits at which ``ckd_ram_1r1w`` chooses a macro, so moving
+  it into a register file needs a new schedule. The limb multipliers of the
+  two engines still register their partial products.
 * ckd_tdec is the third largest unit. Synthesized alone (``make synth
   SYNTH_TOPS=ckd_tdec``) it holds 292,827 cells, 12,358 flip-flops and 64 macros, with 815 ps of
   setup slack. Its six stage slots and final point keep about 80 adders per

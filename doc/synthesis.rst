@@ -38,8 +38,7 @@ Flow settings
      - In a ``ckd_top`` run every unit, and every stage module of a unit's
        own (``ckd_wgt_subst`` in ``u_wgt``, for example), is kept as a module
        through flattening, so abc maps one of them at a time. Flat mapping of
-       the whole top, and of ckd_wgt alone, does not fit in the machine's
-       memory. Leaf modules are flattened into their parents. A unit run is
+       the whole top does not fit in the machine's memory. Leaf modules are flattened into their parents. A unit run is
        flattened whole.
    * - Constant tables
      - A canonicalize hook (``bmuxmap``) turns constant tables such as the
@@ -130,10 +129,9 @@ final RTL. They are not from one run, and three things differ between them.
 The runs of ckd_cmd, ckd_ls, ckd_fint, ckd_tint and ckd_cov used ``-booth``
 and the whole-macro RAM wrappers, and the others did not. ckd_dma and
 ckd_dmrs were measured with the earlier RAM wrappers, which built rows past
-the last whole macro from flops. The ckd_wgt unit run was stopped by the
-kernel in abc at 9.3 GB, so its four stages were synthesized as tops of their
-own and are listed with their sum. Cells count every instance, macros
-included. Registers count edge-triggered flops.
+the last whole macro from flops. The abc step of the ckd_wgt run used about
+7.2 GB. Cells count every instance, macros included. Registers count
+edge-triggered flops.
 
 .. list-table:: Units synthesized alone (``make synth SYNTH_TOPS=<unit>``)
    :header-rows: 1
@@ -179,11 +177,11 @@ included. Registers count edge-triggered flops.
      - 7,232
      - 13
      - 1,025
-   * - ckd_wgt (sum of ckd_wgt_build, _ldl, _subst, _out)
-     - 643,852
-     - 30,392
-     - 2 (in the unit top, not measured)
-     - 699
+   * - ckd_wgt
+     - 338,786
+     - 20,808
+     - 2
+     - 193
    * - ckd_eq
      - 240,533
      - 8,357

@@ -14,7 +14,16 @@ module ckd_wgt_mean
     output logic [            15:0] inverse_o,
     output logic [             5:0] inverse_exp_o,
     output logic [SinrSumWidth-1:0] sinr_total_o,
-    output logic                    busy_o
+    output logic                    busy_o,
+    output logic                    run_o,
+    output logic                    recip_valid_o,
+    output logic [            15:0] recip_x_o,
+    input  logic                    recip_valid_i,
+    input  logic [            15:0] recip_y_i,
+    output logic                    multiply_valid_o,
+    output logic [  BetaSumWidth:0] multiply_a_o,
+    output logic [            16:0] multiply_b_o,
+    input  logic [   MeanWidth-1:0] multiply_p_i
 );
 
   localparam int unsigned RecipLatency = 5;
@@ -35,7 +44,6 @@ module ckd_wgt_mean
   localparam int unsigned StepWidth = unsigned'($clog2(Steps + 1));
   localparam int unsigned CountLzcWidth = unsigned'($clog2(PrbWidth + 1));
   localparam int unsigned BetaLzcWidth = unsigned'($clog2(BetaWidth + 2));
-  localparam int unsigned MeanWidth = BetaSumWidth + 1 + 17;
   localparam int unsigned SinrProductWidth = BetaWidth + 2 + 17;
   localparam int unsigned TotalWidth = SinrWidth + 1 + PrbWidth + 1;
   localparam int unsigned ShiftWidth = 7;
@@ -62,6 +70,9 @@ module ckd_wgt_mean
   logic [15:0] recip_x;
   logic recip_valid;
   logic [15:0] recip_y;
+  logic multiply_issue;
+  logic [BetaSumWidth:0] multiply_a;
+  logic [16:0] multiply_b;
   logic signed [MeanWidth-1:0] mean_product;
   logic signed [BetaSumWidth+1:0] mean_value;
   logic signed [SinrProductWidth-1:0] sinr_product;
@@ -124,30 +135,41 @@ module ckd_wgt_mean
     end
   end
 
-  ckd_recip u_recip (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (run),
-      .valid_i(recip_issue),
-      .x_i    (recip_x),
-      .valid_o(recip_valid),
-      .y_o    (recip_y)
-  );
+  // the reciprocal and the multiplier are those of the output stage, which
+  // waits for the segment header while the mean runs
+  assign run_o = run;
+  assign recip_valid_o = recip_issue;
+  assign recip_x_o = recip_x;
+  assign recip_valid = recip_valid_i;
+  assign recip_y = recip_y_i;
+
+  // one multiply each for the mean, the sinr and the total; every operand is
+  // unsigned, so the narrower products are the low bits
+  always_comb begin
+    multiply_issue = 1'b0;
+    multiply_a = {1'b0, beta_sum_q};
+    multiply_b = {1'b0, recip_y};
+    if (step == StepWidth'(MeanIssue)) begin
+      multiply_issue = run;
+    end else if (step == StepWidth'(SinrIssue)) begin
+      multiply_issue = run;
+      multiply_a = (BetaSumWidth + 1)'(beta_q);
+    end else if (step == StepWidth'(TotalIssue)) begin
+      multiply_issue = run;
+      multiply_a = (BetaSumWidth + 1)'(sinr_q);
+      multiply_b = 17'(count_q);
+    end
+  end
+
+  assign multiply_valid_o = multiply_issue;
+  assign multiply_a_o = multiply_a;
+  assign multiply_b_o = multiply_b;
+  assign mean_product = multiply_p_i;
+
+  assign sinr_product = SinrProductWidth'(mean_product);
+  assign total_product = TotalWidth'(mean_product);
 
   // beta_seg = min(rnd(sum yN, 15 + bN), 2^24 - 1)
-  ckd_wgt_mul #(
-      .AWidth(BetaSumWidth + 1),
-      .BWidth(17)
-  ) u_mean (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .valid_i(run && step == StepWidth'(MeanIssue)),
-      .a_i    ({1'b0, beta_sum_q}),
-      .b_i    ({1'b0, recip_y}),
-      .p_o    (mean_product)
-  );
-
   ckd_wgt_shift #(
       .InWidth   (MeanWidth),
       .OutWidth  (BetaSumWidth + 2),
@@ -206,19 +228,6 @@ module ckd_wgt_mean
   end
 
   // sinr and inverse bias of the segment
-  ckd_wgt_mul #(
-      .AWidth(BetaWidth + 2),
-      .BWidth(17)
-  ) u_sinr (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .valid_i(run && step == StepWidth'(SinrIssue)),
-      .a_i    ((BetaWidth + 2)'(beta_q)),
-      .b_i    ({1'b0, recip_y}),
-      .p_o    (sinr_product)
-  );
-
   ckd_wgt_shift #(
       .InWidth   (SinrProductWidth),
       .OutWidth  (SinrWidth + 1),
@@ -240,19 +249,6 @@ module ckd_wgt_mean
   end
 
   // every prb of the segment reports the segment sinr
-  ckd_wgt_mul #(
-      .AWidth(SinrWidth + 1),
-      .BWidth(PrbWidth + 1)
-  ) u_total (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .valid_i(run && step == StepWidth'(TotalIssue)),
-      .a_i    ({1'b0, sinr_q}),
-      .b_i    ({1'b0, count_q}),
-      .p_o    (total_product)
-  );
-
   always_ff @(posedge clk_i) begin
     if (run && step == StepWidth'(TotalStep)) begin
       total_q <= SinrSumWidth'(total_product);
