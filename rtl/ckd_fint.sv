@@ -33,6 +33,7 @@ module ckd_fint
   localparam int unsigned CenterTap = FirTaps / 2;
   localparam int unsigned LastTap = FirTaps - 1;
   localparam int unsigned EdgeLimit = 3;
+  localparam int unsigned SlopeCells = 2;
   // every position has M columns, so four positions of 819 need 12 bits
   localparam int unsigned ColumnWidth = 12;
   localparam int unsigned Slots = 8;
@@ -386,11 +387,20 @@ module ckd_fint
     end
   end
 
-  // timing slope, pass 1
+  // fir products, one antenna of every layer and cell per cycle
+  // In pass 1 the multipliers of cells 0 and 1 form the slope's correlation of
+  // the newest pilot with the one before it, so the slope has none of its own.
+
   cplx16_t [MaxLayers-1:0] later;
   cplx16_t [MaxLayers-1:0] earlier;
-  logic slope_idle;
-  slope_t slope;
+  logic [FirTaps-1:0][NumLayers-1:0] tap_mask;
+  logic [FirTaps-1:0][NumLayers-1:0] tap_mask_q;
+  logic [FirTaps-1:0][NumLayers-1:0] product_en;
+  product_t [FirTaps-1:0][NumLayers-1:0] product_re_q;
+  product_t [FirTaps-1:0][NumLayers-1:0] product_im_q;
+  logic product_valid_q;
+  logic [AntennaWidth-1:0] product_antenna_q;
+  info_t product_info_q;
 
   always_comb begin
     later   = '0;
@@ -398,6 +408,62 @@ module ckd_fint
     for (int unsigned l = 0; l < NumLayers; l++) begin
       later[l]   = window_q[newest_q][l][antenna_q];
       earlier[l] = window_q[previous_q][l][antenna_q];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < FirTaps; t++) begin
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        tap_mask[t][l] = window_valid_q[t] && layer_en_q[l] && antenna_en_q[antenna_q];
+        if (info_q.pass2) begin
+          product_en[t][l] = issue_now && tap_mask[t][l];
+        end else begin
+          product_en[t][l] = issue_now && (t < SlopeCells) && layer_en_q[l];
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < FirTaps; t++) begin : g_tap
+    for (genvar l = 0; l < NumLayers; l++) begin : g_layer
+      part_t   factor;
+      cplx16_t sample;
+
+      if (t < SlopeCells) begin : g_shared
+        assign factor = info_q.pass2 ? coef_q[t] : ((t == 0) ? earlier[l].i : earlier[l].q);
+        assign sample = info_q.pass2 ? window_q[t][l][antenna_q] : later[l];
+      end else begin : g_filter
+        assign factor = coef_q[t];
+        assign sample = window_q[t][l][antenna_q];
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (product_en[t][l]) begin
+          product_re_q[t][l] <= product_t'(factor) * product_t'($signed(sample.i));
+          product_im_q[t][l] <= product_t'(factor) * product_t'($signed(sample.q));
+        end
+      end
+    end
+  end
+
+  // timing slope, pass 1
+  logic slope_idle;
+  slope_t slope;
+  logic [MaxLayers-1:0][ProductWidth-1:0] real_real;
+  logic [MaxLayers-1:0][ProductWidth-1:0] imag_imag;
+  logic [MaxLayers-1:0][ProductWidth-1:0] imag_real;
+  logic [MaxLayers-1:0][ProductWidth-1:0] real_imag;
+
+  always_comb begin
+    real_real = '0;
+    imag_imag = '0;
+    imag_real = '0;
+    real_imag = '0;
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      real_real[l] = product_re_q[0][l];
+      imag_real[l] = product_im_q[0][l];
+      real_imag[l] = product_re_q[1][l];
+      imag_imag[l] = product_im_q[1][l];
     end
   end
 
@@ -413,8 +479,10 @@ module ckd_fint
       .issue_i      (issue_now && !info_q.pass2),
       .end_i        (info_q.end_of_pass1 && (antenna_q == last_antenna_q)),
       .antenna_i    (antenna_q),
-      .later_i      (later),
-      .earlier_i    (earlier),
+      .real_real_i  (real_real),
+      .imag_imag_i  (imag_imag),
+      .imag_real_i  (imag_real),
+      .real_imag_i  (real_imag),
       .slope_valid_o(slope_valid_o),
       .slope_ready_i(slope_ready_i),
       .slope_o      (slope),
@@ -422,38 +490,6 @@ module ckd_fint
   );
 
   assign slope_o = slope;
-
-  // fir products, one antenna of every layer and cell per cycle
-  logic [FirTaps-1:0][NumLayers-1:0] tap_mask;
-  logic [FirTaps-1:0][NumLayers-1:0] tap_mask_q;
-  product_t [FirTaps-1:0][NumLayers-1:0] product_re_q;
-  product_t [FirTaps-1:0][NumLayers-1:0] product_im_q;
-  logic product_valid_q;
-  logic [AntennaWidth-1:0] product_antenna_q;
-  info_t product_info_q;
-
-  always_comb begin
-    for (int unsigned t = 0; t < FirTaps; t++) begin
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        tap_mask[t][l] = window_valid_q[t] && layer_en_q[l] && antenna_en_q[antenna_q];
-      end
-    end
-  end
-
-  for (genvar t = 0; t < FirTaps; t++) begin : g_tap
-    for (genvar l = 0; l < NumLayers; l++) begin : g_layer
-      always_ff @(posedge clk_i) begin
-        if (issue_now && info_q.pass2 && tap_mask[t][l]) begin
-          product_re_q[t][l] <= product_t'(coef_q[t]) * product_t'($signed(
-              window_q[t][l][antenna_q].i
-          ));
-          product_im_q[t][l] <= product_t'(coef_q[t]) * product_t'($signed(
-              window_q[t][l][antenna_q].q
-          ));
-        end
-      end
-    end
-  end
 
   // adder tree over three stages
   logic [2:0] tree_valid_q;

@@ -3,21 +3,24 @@ module ckd_fint_slope
 #(
     parameter cfg_t Cfg = CfgDefault
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      flush_i,
-    input  logic                      type2_i,
-    input  logic    [  MaxLayers-1:0] layer_en_i,
-    input  logic    [MaxAntennas-1:0] antenna_en_i,
-    input  logic                      issue_i,
-    input  logic                      end_i,
-    input  logic    [            1:0] antenna_i,
-    input  cplx16_t [  MaxLayers-1:0] later_i,
-    input  cplx16_t [  MaxLayers-1:0] earlier_i,
-    output logic                      slope_valid_o,
-    input  logic                      slope_ready_i,
-    output slope_t                    slope_o,
-    output logic                      idle_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           flush_i,
+    input  logic                           type2_i,
+    input  logic   [  MaxLayers-1:0]       layer_en_i,
+    input  logic   [MaxAntennas-1:0]       antenna_en_i,
+    input  logic                           issue_i,
+    input  logic                           end_i,
+    input  logic   [            1:0]       antenna_i,
+    // products of the later and the earlier pilot, made by the filter multipliers
+    input  logic   [  MaxLayers-1:0][31:0] real_real_i,
+    input  logic   [  MaxLayers-1:0][31:0] imag_imag_i,
+    input  logic   [  MaxLayers-1:0][31:0] imag_real_i,
+    input  logic   [  MaxLayers-1:0][31:0] real_imag_i,
+    output logic                           slope_valid_o,
+    input  logic                           slope_ready_i,
+    output slope_t                         slope_o,
+    output logic                           idle_o
 );
 
   localparam int unsigned NumLayers = Cfg.NumLayers;
@@ -53,19 +56,18 @@ module ckd_fint_slope
   acc_t [NumLayers-1:0] add_im;
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_term
-    ckd_cmul #(
-        .AWidth  (16),
-        .BWidth  (16),
-        .OutWidth(TermWidth),
-        .Shift   (0)
-    ) u_term (
-        .clk_i (clk_i),
-        .en_i  (layer_en_i[l] && (issue_i || term_valid_q)),
-        .conj_i(1'b1),
-        .a_i   (later_i[l]),
-        .b_i   (earlier_i[l]),
-        .p_o   (term[l])
-    );
+    logic signed [TermWidth-1:0] term_re_q;
+    logic signed [TermWidth-1:0] term_im_q;
+
+    // conjugate product, later times conj(earlier)
+    always_ff @(posedge clk_i) begin
+      if (layer_en_i[l] && term_valid_q) begin
+        term_re_q <= TermWidth'($signed(real_real_i[l])) + TermWidth'($signed(imag_imag_i[l]));
+        term_im_q <= TermWidth'($signed(imag_real_i[l])) - TermWidth'($signed(real_imag_i[l]));
+      end
+    end
+
+    assign term[l] = {term_im_q, term_re_q};
 
     // disabled lanes add zero
     always_comb begin
