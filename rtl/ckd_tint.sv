@@ -36,7 +36,9 @@ module ckd_tint
   localparam int unsigned ChanWords = Prbs * MaxPositions;
   localparam int unsigned ChanAddrWidth = $clog2(ChanWords);
   localparam int unsigned ChanBits = NumLayers * NumAntennas * $bits(cplx16_t);
-  localparam int unsigned CfoAddrWidth = $clog2(Prbs);
+  // a RAM has at least two words, so a one-PRB build keeps a spare CFO word
+  localparam int unsigned CfoWords = (Prbs > 1) ? Prbs : 2;
+  localparam int unsigned CfoAddrWidth = $clog2(CfoWords);
   localparam int unsigned CfoBits = NumLayers * $bits(phase16_t);
   localparam int unsigned TermWidth = 33;
   localparam int unsigned CorrWidth = 38;
@@ -46,6 +48,7 @@ module ckd_tint
   localparam int unsigned CfoSumWidth = 32;
   // stages between the sweep counters and the accumulators
   localparam int unsigned SweepStages = 4;
+  localparam int unsigned FinishWaitWidth = $clog2(NumLayers + 1);
 
   typedef enum logic [1:0] {
     TintIdle    = 2'd0,
@@ -134,14 +137,18 @@ module ckd_tint
   logic sweep_go;
   logic last_beat;
   logic last_position;
+  logic sweep_finish;
   sweep_tag_t sweep_tag;
   sweep_tag_t [SweepStages-1:0] tag_q;
   logic write_done;
+  logic [FinishWaitWidth-1:0] finish_wait_q;
 
+  // the CFO stage takes one layer per cycle, so PRBs finish NumLayers cycles apart
   assign sweep_go = ((state_q == TintCollect) || (state_q == TintDrain))
-      && (sweep_prb_q < ready_prbs_q);
+      && (sweep_prb_q < ready_prbs_q) && !(sweep_finish && (finish_wait_q != '0));
   assign last_beat = (sweep_beat_q == BeatWidth'(Beats - 1));
   assign last_position = (sweep_position_q == last_position_q);
+  assign sweep_finish = last_position && last_beat;
   assign sweep_read = sweep_go && (sweep_beat_q == '0);
 
   always_comb begin
@@ -150,7 +157,7 @@ module ckd_tint
     sweep_tag.load   = sweep_beat_q == '0;
     sweep_tag.corr   = sweep_position_q != '0;
     sweep_tag.start  = (sweep_position_q == position_t'(1)) && (sweep_beat_q == '0);
-    sweep_tag.finish = last_position && last_beat;
+    sweep_tag.finish = sweep_finish;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -162,6 +169,7 @@ module ckd_tint
       sweep_position_q <= '0;
       sweep_beat_q     <= '0;
       tag_q            <= '0;
+      finish_wait_q    <= '0;
     end else if (flush_i) begin
       state_q          <= TintIdle;
       out_of_reset_q   <= 1'b1;
@@ -170,9 +178,15 @@ module ckd_tint
       sweep_position_q <= '0;
       sweep_beat_q     <= '0;
       tag_q            <= '0;
+      finish_wait_q    <= '0;
     end else begin
       out_of_reset_q <= 1'b1;
       tag_q          <= {tag_q[SweepStages-2:0], sweep_tag};
+      if (sweep_go && sweep_finish) begin
+        finish_wait_q <= FinishWaitWidth'(NumLayers - 1);
+      end else if (finish_wait_q != '0) begin
+        finish_wait_q <= finish_wait_q - 1'b1;
+      end
 
       case (state_q)
         TintCollect: begin
@@ -458,7 +472,7 @@ module ckd_tint
   assign cfo_ram_addr = cfo_valid ? cfo_prb_q : CfoAddrWidth'(chan_req_i.prb);
 
   ckd_ram_sp #(
-      .Words(Prbs),
+      .Words(CfoWords),
       .Width(CfoBits)
   ) u_cfo_ram (
       .clk_i  (clk_i),

@@ -91,88 +91,94 @@ module ckd_tint_cfo
     end
   end
 
-  // angle
-  logic [NumLayers-1:0][15:0] angle;
-  logic [CordicLatency-1:0] angle_valid_q;
-  logic [CordicLatency-1:0][NumLayers-1:0] angle_zero_q;
+  // angle, one layer per cycle through a shared cordic
+  // A new correlation arrives at most once per NumLayers cycles, so the reduced
+  // values of every layer stay put until the last layer has been read.
+  localparam int unsigned LayerWidth = (NumLayers > 1) ? $clog2(NumLayers) : 1;
+  localparam logic [LayerWidth-1:0] LastLayer = LayerWidth'(NumLayers - 1);
 
-  for (genvar l = 0; l < NumLayers; l++) begin : g_cordic
-    // only the angle is used
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic cordic_valid;
-    logic [CordicWidth+1:0] cordic_x;
-    logic [CordicWidth+1:0] cordic_y;
-    /* verilator lint_on UNUSEDSIGNAL */
+  typedef struct packed {
+    logic valid;
+    logic zero;
+    logic last;
+    logic [LayerWidth-1:0] layer;
+  } slot_t;
 
-    ckd_cordic #(
-        .Width (CordicWidth),
-        .Rotate(1'b0)
-    ) u_cordic (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .en_i   (1'b1),
-        .valid_i(cordic_in_valid_q && layer_en_i[l]),
-        .x_i    (cordic_x_q[l]),
-        .y_i    (cordic_y_q[l]),
-        .z_i    ('0),
-        .valid_o(cordic_valid),
-        .x_o    (cordic_x),
-        .y_o    (cordic_y),
-        .z_o    (angle[l])
-    );
-  end
+  logic serial_q;
+  logic [LayerWidth-1:0] serial_layer_q;
+  logic serial_start;
+  logic [LayerWidth-1:0] serial_layer;
+  slot_t serial_slot;
+  logic [15:0] angle;
+  slot_t [CordicLatency-1:0] slot_q;
+  // only the angle is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cordic_valid;
+  logic [CordicWidth+1:0] cordic_x;
+  logic [CordicWidth+1:0] cordic_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign serial_start = cordic_in_valid_q;
+  assign serial_layer = serial_start ? '0 : serial_layer_q;
 
   // a zero correlation or a disabled layer gives no rotation
-  always_ff @(posedge clk_i) begin
-    if (cordic_in_valid_q) begin
-      angle_zero_q[0] <= zero_q | ~layer_en_i;
-    end
-    for (int unsigned i = 1; i < CordicLatency; i++) begin
-      if (angle_valid_q[i-1]) begin
-        angle_zero_q[i] <= angle_zero_q[i-1];
-      end
-    end
+  always_comb begin
+    serial_slot.valid = serial_start || serial_q;
+    serial_slot.layer = serial_layer;
+    serial_slot.zero  = zero_q[serial_layer] || !layer_en_i[serial_layer];
+    serial_slot.last  = (serial_layer == LastLayer);
   end
 
+  ckd_cordic #(
+      .Width (CordicWidth),
+      .Rotate(1'b0)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .valid_i(serial_slot.valid && !serial_slot.zero),
+      .x_i    (cordic_x_q[serial_layer]),
+      .y_i    (cordic_y_q[serial_layer]),
+      .z_i    ('0),
+      .valid_o(cordic_valid),
+      .x_o    (cordic_x),
+      .y_o    (cordic_y),
+      .z_o    (angle)
+  );
+
   // phase per half-symbol
-  logic scale_valid_q;
-  logic [NumLayers-1:0] scale_zero_q;
-  scaled_t [NumLayers-1:0] scaled_q;
+  slot_t scale_slot_q;
+  scaled_t scaled_q;
   logic cfo_valid_q;
   phase16_t [NumLayers-1:0] cfo_q;
 
   always_ff @(posedge clk_i) begin
-    if (angle_valid_q[CordicLatency-1]) begin
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        if (!angle_zero_q[CordicLatency-1][l]) begin
-          scaled_q[l] <= ScaledWidth'($signed(angle[l])) * ScaledWidth'($signed({1'b0, scale_i}));
-        end
+    if (slot_q[CordicLatency-1].valid) begin
+      if (!slot_q[CordicLatency-1].zero) begin
+        scaled_q <= ScaledWidth'($signed(angle)) * ScaledWidth'($signed({1'b0, scale_i}));
       end
-      scale_zero_q <= angle_zero_q[CordicLatency-1];
     end
   end
 
-  scaled_t  [NumLayers-1:0] rounded;
-  phase16_t [NumLayers-1:0] cfo_next;
+  scaled_t  rounded;
+  phase16_t cfo_next;
 
   always_comb begin
-    for (int unsigned l = 0; l < NumLayers; l++) begin
-      rounded[l] = ($signed(scaled_q[l]) + PhaseHalf) >>> ScaleShift;
-      if (scale_zero_q[l]) begin
-        cfo_next[l] = '0;
-      end else if ($signed(rounded[l]) > PhaseMax) begin
-        cfo_next[l] = 16'sh7fff;
-      end else if ($signed(rounded[l]) < PhaseMin) begin
-        cfo_next[l] = 16'sh8000;
-      end else begin
-        cfo_next[l] = phase16_t'(rounded[l]);
-      end
+    rounded = ($signed(scaled_q) + PhaseHalf) >>> ScaleShift;
+    if (scale_slot_q.zero) begin
+      cfo_next = '0;
+    end else if ($signed(rounded) > PhaseMax) begin
+      cfo_next = 16'sh7fff;
+    end else if ($signed(rounded) < PhaseMin) begin
+      cfo_next = 16'sh8000;
+    end else begin
+      cfo_next = phase16_t'(rounded);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (scale_valid_q) begin
-      cfo_q <= cfo_next;
+    if (scale_slot_q.valid) begin
+      cfo_q[scale_slot_q.layer] <= cfo_next;
     end
   end
 
@@ -180,21 +186,29 @@ module ckd_tint_cfo
     if (!rst_ni) begin
       reduce_valid_q    <= 1'b0;
       cordic_in_valid_q <= 1'b0;
-      angle_valid_q     <= '0;
-      scale_valid_q     <= 1'b0;
+      serial_q          <= 1'b0;
+      serial_layer_q    <= '0;
+      slot_q            <= '0;
+      scale_slot_q      <= '0;
       cfo_valid_q       <= 1'b0;
     end else if (flush_i) begin
       reduce_valid_q    <= 1'b0;
       cordic_in_valid_q <= 1'b0;
-      angle_valid_q     <= '0;
-      scale_valid_q     <= 1'b0;
+      serial_q          <= 1'b0;
+      serial_layer_q    <= '0;
+      slot_q            <= '0;
+      scale_slot_q      <= '0;
       cfo_valid_q       <= 1'b0;
     end else begin
       reduce_valid_q    <= valid_i;
       cordic_in_valid_q <= reduce_valid_q;
-      angle_valid_q     <= {angle_valid_q[CordicLatency-2:0], cordic_in_valid_q};
-      scale_valid_q     <= angle_valid_q[CordicLatency-1];
-      cfo_valid_q       <= scale_valid_q;
+      if (serial_slot.valid) begin
+        serial_q       <= !serial_slot.last;
+        serial_layer_q <= serial_layer + 1'b1;
+      end
+      slot_q       <= {slot_q[CordicLatency-2:0], serial_slot};
+      scale_slot_q <= slot_q[CordicLatency-1];
+      cfo_valid_q  <= scale_slot_q.valid && scale_slot_q.last;
     end
   end
 
@@ -213,6 +227,15 @@ module ckd_tint_cfo
       reduce_valid_q |-> !magnitude_q[l][CorrWidth-1])
     else $error("ckd_tint_cfo: correlation of layer %0d too wide", l);
   end
+
+  cordic_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cordic_valid |-> slot_q[CordicLatency-1].valid && !slot_q[CordicLatency-1].zero)
+  else $error("ckd_tint_cfo: cordic output out of step with its layer");
+
+  input_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_in_valid_q |-> !serial_q)
+  else $error("ckd_tint_cfo: correlation arrived while the layers of the last one were read");
 `endif
 
 endmodule

@@ -38,6 +38,10 @@ lint:
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --top-module ckd_tint \
 	  $(SOURCES) $(MACROS)
 	slang --top ckd_tint -Weverything $(SOURCES) $(MACROS)
+	# a one-PRB build, which keeps a spare CFO word
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-SYNCASYNCNET \
+	  --top-module tint_one_prb $(SOURCES) $(MACROS) tint_one_prb.sv
+	slang --top tint_one_prb -Weverything $(SOURCES) $(MACROS) tint_one_prb.sv
 
 $(BUILD):
 	mkdir -p $@
