@@ -34,6 +34,14 @@ module ckd_fint
   localparam int unsigned LastTap = FirTaps - 1;
   localparam int unsigned EdgeLimit = 3;
   localparam int unsigned SlopeCells = 2;
+  // ramp phases are 24 bits, of which the rounded top 12 reach the sine table
+  localparam int unsigned PhaseWidth = 24;
+  localparam int unsigned StoredPhase = 12;
+  localparam int unsigned PilotSlots = 2;
+  localparam int unsigned RotateWidth = 16;
+  localparam int unsigned RotateShift = 15;
+  localparam int unsigned RotateStages = 2;
+  localparam logic [PhaseWidth-1:0] PhaseRound = PhaseWidth'(1 << 7);
   // every position has M columns, so four positions of 819 need 12 bits
   localparam int unsigned ColumnWidth = 12;
   localparam int unsigned Slots = 8;
@@ -63,6 +71,7 @@ module ckd_fint
 
   typedef struct packed {
     logic pass2;
+    logic first_column;
     logic end_of_pass1;
     logic [ColumnWidth-1:0] column;
     position_t position;
@@ -119,6 +128,7 @@ module ckd_fint
   logic [MaxAntennas-1:0] antenna_en_q;
   logic [AntennaWidth-1:0] first_antenna_q;
   logic [AntennaWidth-1:0] last_antenna_q;
+  logic [MaxLayers-1:0][2:0] delta_q;
   lane_mask_t lane_en;
   logic [PilotIndexWidth-1:0] pilots;
 
@@ -137,6 +147,7 @@ module ckd_fint
       antenna_en_q    <= '0;
       first_antenna_q <= '0;
       last_antenna_q  <= '0;
+      delta_q         <= '0;
     end else begin
       type2_q    <= job_i.dmrs_type2;
       double_q   <= job_i.double_symbol;
@@ -148,6 +159,7 @@ module ckd_fint
       end
       for (int unsigned l = 0; l < MaxLayers; l++) begin
         layer_en_q[l] <= job_i.layer_enable[l] && (l < NumLayers);
+        delta_q[l]    <= job_i.layer[l].delta;
       end
       for (int unsigned a = 0; a < MaxAntennas; a++) begin
         antenna_en_q[a] <= job_i.antenna_enable[a] && (a < NumAntennas);
@@ -249,6 +261,7 @@ module ckd_fint
 
   always_comb begin
     info_next.pass2 = push_pass2;
+    info_next.first_column = (column_pilot == '0);
     info_next.end_of_pass1 = !push_pass2 && ls_head.last_of_pass;
     info_next.column = issued_q;
     info_next.position = zero_push ? zero_position_q : ls_head.position;
@@ -566,7 +579,7 @@ module ckd_fint
     end
   end
 
-  // column store write and channel estimates
+  // channel estimates
   logic out_valid;
   logic out_last_antenna;
   logic [AntennaWidth-1:0] out_antenna;
@@ -574,8 +587,7 @@ module ckd_fint
   /* verilator lint_off UNUSEDSIGNAL */
   info_t out_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MaxAntennas-1:0] column_write;
-  cplx16_t [MaxLayers-1:0] column_slice;
+  logic [MaxAntennas-1:0] out_write;
   column_t pair_q;
   column_t chan_q;
   logic chan_valid_q;
@@ -592,20 +604,15 @@ module ckd_fint
   assign fir_go = !(out_valid && out_info.chan && chan_valid_q && !chan_ready_i);
 
   always_comb begin
-    column_slice = '0;
-    for (int unsigned l = 0; l < NumLayers; l++) begin
-      column_slice[l] = filtered_q[l];
-    end
     for (int unsigned a = 0; a < MaxAntennas; a++) begin
-      column_write[a] = fir_go && out_valid && (out_antenna == AntennaWidth'(a))
-          && (a < NumAntennas);
+      out_write[a] = fir_go && out_valid && (out_antenna == AntennaWidth'(a)) && (a < NumAntennas);
     end
   end
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_chan
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       always_ff @(posedge clk_i) begin
-        if (column_write[a]) begin
+        if (out_write[a]) begin
           if (out_info.pair) begin
             pair_q[l][a] <= filtered_q[l];
           end
@@ -659,6 +666,133 @@ module ckd_fint
     chan_o.slope       = slope;
   end
 
+  // ramp phase of the two pilot REs of each layer in a column
+  // Pilot slot s of a layer sits at k = spacing * m + delta + s * step, so the
+  // phase slope * k is kept modulo 2^24 as a sum over columns, with the same
+  // rounding as a phase formed from k at each residual.
+  logic [NumLayers-1:0][PhaseWidth-1:0] ramp_step_q;
+  logic [NumLayers-1:0][PilotSlots-1:0][PhaseWidth-1:0] ramp_offset_q;
+  logic [NumLayers-1:0][PilotSlots-1:0][PhaseWidth-1:0] ramp_next_q;
+  logic [NumLayers-1:0][PhaseWidth-1:0] ramp_base_q;
+  logic [NumLayers-1:0][PilotSlots-1:0][StoredPhase-1:0] ramp_phase_q;
+  logic ramp_load;
+  logic ramp_lookup;
+
+  assign ramp_load = fir_go && product_valid_q && (product_antenna_q == first_antenna_q);
+  assign ramp_lookup = fir_go && ((tree_valid_q[0] && (tree_antenna_q[0] == first_antenna_q))
+      || (tree_valid_q[1] && (tree_antenna_q[1] == first_antenna_q)));
+
+  for (genvar l = 0; l < NumLayers; l++) begin : g_ramp
+    logic [PhaseWidth-1:0] slope_phase;
+    logic [PhaseWidth-1:0] spacing_phase;
+
+    assign slope_phase   = unsigned'(slope.slope[l]);
+    assign spacing_phase = type2_q ? (slope_phase << 2) + (slope_phase << 1) : slope_phase << 2;
+
+    // job constants once the slope is known
+    always_ff @(posedge clk_i) begin
+      ramp_step_q[l] <= spacing_phase;
+      for (int unsigned p = 0; p < PilotSlots; p++) begin
+        logic [2:0] offset;
+        offset = delta_q[l] + (type2_q ? 3'(p) : 3'(2 * p));
+        ramp_offset_q[l][p] <= (offset[0] ? slope_phase : '0) + (offset[1] ? slope_phase << 1 : '0)
+            + (offset[2] ? slope_phase << 2 : '0) + PhaseRound;
+        ramp_next_q[l][p] <= spacing_phase + (offset[0] ? slope_phase : '0)
+            + (offset[1] ? slope_phase << 1 : '0) + (offset[2] ? slope_phase << 2 : '0) + PhaseRound;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ramp_load && layer_en_q[l]) begin
+        ramp_base_q[l] <= product_info_q.first_column ? '0 : ramp_base_q[l] + ramp_step_q[l];
+        for (int unsigned p = 0; p < PilotSlots; p++) begin
+          // the low bits only feed the rounding carry
+          /* verilator lint_off UNUSEDSIGNAL */
+          logic [PhaseWidth-1:0] phase;
+          /* verilator lint_on UNUSEDSIGNAL */
+          phase = product_info_q.first_column ? ramp_offset_q[l][p]
+              : ramp_base_q[l] + ramp_next_q[l][p];
+          ramp_phase_q[l][p] <= phase[PhaseWidth-1-:StoredPhase];
+        end
+      end
+    end
+  end
+
+  // ramp restore of each filtered antenna, written to the column store
+  logic [RotateStages-1:0] rotate_valid_q;
+  logic [RotateStages-1:0][AntennaWidth-1:0] rotate_antenna_q;
+  logic [RotateStages-1:0][ColumnWidth-1:0] rotate_column_q;
+  logic rotate_last;
+  logic [MaxAntennas-1:0] column_write;
+  cplx16_t [MaxLayers-1:0][PilotSlots-1:0] column_slice;
+
+  for (genvar l = 0; l < NumLayers; l++) begin : g_restore
+    for (genvar p = 0; p < PilotSlots; p++) begin : g_slot
+      logic [RotateWidth-1:0] cosine;
+      logic [RotateWidth-1:0] sine;
+
+      ckd_sincos u_sincos (
+          .clk_i  (clk_i),
+          .en_i   (ramp_lookup && layer_en_q[l]),
+          .phase_i({ramp_phase_q[l][p], 4'b0}),
+          .cos_o  (cosine),
+          .sin_o  (sine)
+      );
+
+      ckd_cmul #(
+          .AWidth  (16),
+          .BWidth  (RotateWidth),
+          .OutWidth(16),
+          .Shift   (RotateShift)
+      ) u_rotate (
+          .clk_i (clk_i),
+          .en_i  (fir_go && layer_en_q[l] && (out_valid || rotate_valid_q[0])),
+          .conj_i(1'b0),
+          .a_i   (filtered_q[l]),
+          .b_i   ({sine, cosine}),
+          .p_o   (column_slice[l][p])
+      );
+    end
+  end
+
+  for (genvar l = NumLayers; l < MaxLayers; l++) begin : g_unused_layer
+    assign column_slice[l] = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_valid_q <= '0;
+    end else if (flush_i) begin
+      rotate_valid_q <= '0;
+    end else if (fir_go) begin
+      rotate_valid_q <= {rotate_valid_q[RotateStages-2:0], out_valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fir_go) begin
+      if (out_valid) begin
+        rotate_antenna_q[0] <= out_antenna;
+        rotate_column_q[0]  <= out_info.column;
+      end
+      for (int unsigned stage = 1; stage < RotateStages; stage++) begin
+        if (rotate_valid_q[stage-1]) begin
+          rotate_antenna_q[stage] <= rotate_antenna_q[stage-1];
+          rotate_column_q[stage]  <= rotate_column_q[stage-1];
+        end
+      end
+    end
+  end
+
+  assign rotate_last = (rotate_antenna_q[RotateStages-1] == last_antenna_q);
+
+  always_comb begin
+    for (int unsigned a = 0; a < MaxAntennas; a++) begin
+      column_write[a] = fir_go && rotate_valid_q[RotateStages-1]
+          && (rotate_antenna_q[RotateStages-1] == AntennaWidth'(a)) && (a < NumAntennas);
+    end
+  end
+
   // residuals
   logic resid_idle;
 
@@ -677,14 +811,13 @@ module ckd_fint
       .position_base_i  (position_base_q),
       .layer_en_i       (layer_en_q),
       .antenna_en_i     (antenna_en_q),
-      .slope_i          (slope),
       .resid_valid_i    (resid_valid_i),
       .resid_ready_o    (resid_ready_o),
       .resid_i          (resid_i),
       .column_write_i   (column_write),
-      .column_slot_i    (out_info.column[SlotWidth-1:0]),
+      .column_slot_i    (rotate_column_q[RotateStages-1][SlotWidth-1:0]),
       .column_slice_i   (column_slice),
-      .column_done_i    (fir_go && out_valid && out_last_antenna),
+      .column_done_i    (fir_go && rotate_valid_q[RotateStages-1] && rotate_last),
       .floor_o          (floor),
       .pass_done_o      (pass_done),
       .resid_est_valid_o(resid_est_valid_o),
@@ -694,7 +827,7 @@ module ckd_fint
   );
 
   assign idle_o = !ls_head_valid && !issuing_q && (zero_left_q == '0) && !product_valid_q
-      && !(|tree_valid_q) && !chan_valid_q && slope_idle && resid_idle;
+      && !(|tree_valid_q) && !(|rotate_valid_q) && !chan_valid_q && slope_idle && resid_idle;
 
 `ifndef SYNTHESIS
   chan_held :
@@ -722,8 +855,12 @@ module ckd_fint
 
   store_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |column_write |-> {1'b0, out_info.column} < {1'b0, floor} + (ColumnWidth + 1)'(Slots))
-  else $error("ckd_fint: column %0d overwrites a column still needed", out_info.column);
+    |column_write |-> {1'b0, rotate_column_q[RotateStages-1]}
+      < {1'b0, floor} + (ColumnWidth + 1)'(Slots))
+  else
+    $error(
+        "ckd_fint: column %0d overwrites a column still needed", rotate_column_q[RotateStages-1]
+    );
 
   for (genvar t = 0; t < FirTaps; t++) begin : g_tap_check
     for (genvar l = 0; l < NumLayers; l++) begin : g_layer

@@ -15,13 +15,13 @@ module ckd_fint_resid
     input  logic       [ MaxPositions-1:0][ColumnWidth-1:0] position_base_i,
     input  logic       [    MaxLayers-1:0]                  layer_en_i,
     input  logic       [  MaxAntennas-1:0]                  antenna_en_i,
-    input  slope_t                                          slope_i,
     input  logic                                            resid_valid_i,
     output logic                                            resid_ready_o,
     input  resid_t                                          resid_i,
     input  logic       [  MaxAntennas-1:0]                  column_write_i,
     input  logic       [$clog2(Slots)-1:0]                  column_slot_i,
-    input  cplx16_t    [    MaxLayers-1:0]                  column_slice_i,
+    // ramp-restored estimates of every layer at its two pilot REs of the column
+    input  cplx16_t    [    MaxLayers-1:0][            1:0] column_slice_i,
     input  logic                                            column_done_i,
     output logic       [  ColumnWidth-1:0]                  floor_o,
     output logic                                            pass_done_o,
@@ -34,33 +34,28 @@ module ckd_fint_resid
   localparam int unsigned NumAntennas = Cfg.NumAntennas;
   localparam int unsigned NumLayers = Cfg.NumLayers;
   localparam int unsigned SlotWidth = $clog2(Slots);
-  localparam int unsigned PhaseWidth = 24;
-  localparam int unsigned HalfPhase = PhaseWidth / 2;
-  localparam int unsigned StoredPhase = 12;
   localparam int unsigned OffsetWidth = 3;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam int unsigned RotateWidth = 16;
-  localparam int unsigned RotateShift = 15;
-  localparam int unsigned OutStages = 5;
+  localparam int unsigned PilotSlots = 2;
+  localparam int unsigned OutStages = 3;
   // floor(k / 12) as (k * 5462) >> 16 and floor(k / 6) as (k * 10923) >> 16, exact below 4096
   localparam int unsigned DivShift = 16;
   localparam int unsigned DivWidth = ScWidth + 14;
   localparam int unsigned PrbDivFactor = 5462;
   localparam int unsigned PilotDivFactor = 10923;
-  localparam logic [PhaseWidth-1:0] PhaseRound = PhaseWidth'(1 << 7);
   localparam logic [CountWidth-1:0] ReadyLimit = CountWidth'(Depth - 2);
 
-  // the sine table reads only the rounded top ten phase bits, so the four
-  // lowest of the sixteen are dropped to keep an entry at 256 bits
+  // a layer's pilot REs in a column are its slot 0 and 1, told apart by one
+  // subcarrier bit (bit 1 for type 1, bit 0 for type 2)
   typedef struct packed {
     resid_t re;
     logic [ColumnWidth-1:0] column;
     logic [OffsetWidth-1:0] offset;
-    logic [MaxLayers-1:0][StoredPhase-1:0] phase;
+    logic pilot_slot;
   } entry_t;
 
   typedef logic [NumLayers-1:0][NumAntennas-1:0] lane_mask_t;
-  typedef cplx16_t [MaxLayers-1:0] slice_t;
+  typedef cplx16_t [MaxLayers-1:0][PilotSlots-1:0] slice_t;
 
   localparam int unsigned SliceWidth = $bits(slice_t);
 
@@ -85,8 +80,7 @@ module ckd_fint_resid
   logic [PilotIndexWidth-1:0] pilot2_q;
   logic [DivWidth-1:0] prb_product;
   logic [DivWidth-1:0] pilot_product;
-  logic [NumLayers-1:0][PhaseWidth-1:0] phase_low_q;
-  logic [NumLayers-1:0][HalfPhase-1:0] phase_high_q;
+  logic slot2_q;
   entry_t entry3_q;
   logic [CountWidth-1:0] fifo_count;
   logic [CountWidth-1:0] occupancy;
@@ -119,7 +113,7 @@ module ckd_fint_resid
     end
   end
 
-  // stage 2: PRB, pilot index and ramp phase products
+  // stage 2: PRB and pilot index
   assign prb_product   = DivWidth'(k1_q) * DivWidth'(PrbDivFactor);
   assign pilot_product = DivWidth'(k1_q) * DivWidth'(PilotDivFactor);
 
@@ -128,25 +122,11 @@ module ckd_fint_resid
       re2_q <= re1_q;
       prb2_q <= prb_t'(prb_product >> DivShift);
       pilot2_q <= type2_i ? PilotIndexWidth'(pilot_product >> DivShift) : PilotIndexWidth'(k1_q >> 2);
+      slot2_q <= type2_i ? k1_q[0] : k1_q[1];
     end
   end
 
-  // only the low 24 bits of slope * k matter, so the slope is split in halves
-  for (genvar l = 0; l < NumLayers; l++) begin : g_phase_product
-    logic [PhaseWidth-1:0] slope;
-    logic [ HalfPhase-1:0] high_product;
-    assign slope = unsigned'(slope_i.slope[l]);
-    assign high_product = HalfPhase'(slope[PhaseWidth-1-:HalfPhase] * k1_q);
-
-    always_ff @(posedge clk_i) begin
-      if (in_valid_q[0] && layer_en_i[l]) begin
-        phase_low_q[l]  <= slope[HalfPhase-1:0] * k1_q;
-        phase_high_q[l] <= high_product;
-      end
-    end
-  end
-
-  // stage 3: column, lowest column still needed, restore phase
+  // stage 3: column and lowest column still needed
   prb_t chunk_prb;
   logic [PilotIndexWidth-1:0] chunk_pilot;
   logic [PilotIndexWidth-1:0] chunk_offset;
@@ -162,17 +142,7 @@ module ckd_fint_resid
       entry3_q.column <= position_base_i[re2_q.position] + ColumnWidth'(pilot2_q);
       // the second symbol of a chunk reads the columns of the first again
       entry3_q.offset <= (double_i && !re2_q.second) ? OffsetWidth'(chunk_offset) : '0;
-      for (int unsigned l = 0; l < MaxLayers; l++) begin
-        entry3_q.phase[l] <= '0;
-      end
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        // the low bits only feed the rounding carry
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic [PhaseWidth-1:0] phase;
-        /* verilator lint_on UNUSEDSIGNAL */
-        phase = phase_low_q[l] + {phase_high_q[l], HalfPhase'(0)} + PhaseRound;
-        entry3_q.phase[l] <= phase[PhaseWidth-1-:StoredPhase];
-      end
+      entry3_q.pilot_slot <= slot2_q;
     end
   end
 
@@ -243,10 +213,11 @@ module ckd_fint_resid
   assign floor_o = floor_q;
 
   // column store, one bank per antenna
-  resid_t [  OutStages-1:0] out_re_q;
-  logic   [  SlotWidth-1:0] slot1_q;
+  resid_t [OutStages-1:0] out_re_q;
+  logic [SlotWidth-1:0] slot1_q;
+  logic [OutStages-2:0] pilot_slot_q;
   slice_t [NumAntennas-1:0] column;
-  slice_t [NumAntennas-1:0] column_q;
+  cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] estimate_q;
 
   for (genvar a = 0; a < NumAntennas; a++) begin : g_store
     logic [SliceWidth-1:0] word;
@@ -267,13 +238,6 @@ module ckd_fint_resid
     );
 
     assign column[a] = slice_t'(word);
-
-    // register file output registered before the rotation
-    always_ff @(posedge clk_i) begin
-      if (advance && out_valid_q[1] && antenna_en_i[a]) begin
-        column_q[a] <= column[a];
-      end
-    end
   end
 
   // output pipeline
@@ -291,6 +255,7 @@ module ckd_fint_resid
     if (advance) begin
       if (pop) begin
         out_re_q[0] <= head.re;
+        pilot_slot_q[0] <= head.pilot_slot;
         slot1_q <= head.column[SlotWidth-1:0];
         read_floor_q <= head.column - ColumnWidth'(head.offset);
       end
@@ -299,74 +264,32 @@ module ckd_fint_resid
           out_re_q[stage] <= out_re_q[stage-1];
         end
       end
-    end
-  end
-
-  // ramp restore
-  lane_mask_t mask_q;
-  logic [NumLayers-1:0][NumAntennas-1:0][2*RotateWidth-1:0] restored;
-
-  for (genvar l = 0; l < NumLayers; l++) begin : g_restore
-    logic [RotateWidth-1:0] cosine;
-    logic [RotateWidth-1:0] sine;
-
-    logic [RotateWidth-1:0] cosine_q;
-    logic [RotateWidth-1:0] sine_q;
-
-    ckd_sincos u_sincos (
-        .clk_i  (clk_i),
-        .en_i   (advance && layer_en_i[l] && (pop || out_valid_q[0])),
-        .phase_i({head.phase[l], 4'b0}),
-        .cos_o  (cosine),
-        .sin_o  (sine)
-    );
-
-    // the rotation waits one stage for the registered column
-    always_ff @(posedge clk_i) begin
-      if (advance && layer_en_i[l] && out_valid_q[1]) begin
-        cosine_q <= cosine;
-        sine_q   <= sine;
-      end
-    end
-
-    for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
-      ckd_cmul #(
-          .AWidth  (16),
-          .BWidth  (RotateWidth),
-          .OutWidth(16),
-          .Shift   (RotateShift)
-      ) u_rotate (
-          .clk_i (clk_i),
-          .en_i  (advance && lane_en[l][a] && (out_valid_q[2] || out_valid_q[3])),
-          .conj_i(1'b0),
-          .a_i   (column_q[a][l]),
-          .b_i   ({sine_q, cosine_q}),
-          .p_o   (restored[l][a])
-      );
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance && out_valid_q[3]) begin
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        for (int unsigned a = 0; a < NumAntennas; a++) begin
-          mask_q[l][a] <= lane_en[l][a] && out_re_q[3].pilot[l].present;
+      for (int unsigned stage = 1; stage < OutStages - 1; stage++) begin
+        if (out_valid_q[stage-1]) begin
+          pilot_slot_q[stage] <= pilot_slot_q[stage-1];
         end
       end
     end
   end
 
   // estimates of layers without a pilot at the RE are zero
-  always_comb begin
-    resid_est_o = '0;
-    resid_est_o.re = out_re_q[OutStages-1];
-    for (int unsigned l = 0; l < NumLayers; l++) begin
-      for (int unsigned a = 0; a < NumAntennas; a++) begin
-        if (mask_q[l][a]) begin
-          resid_est_o.h[l][a] = restored[l][a];
+  always_ff @(posedge clk_i) begin
+    if (advance && out_valid_q[OutStages-2]) begin
+      estimate_q <= '0;
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        for (int unsigned a = 0; a < NumAntennas; a++) begin
+          if (lane_en[l][a] && out_re_q[OutStages-2].pilot[l].present) begin
+            estimate_q[l][a] <= column[a][l][pilot_slot_q[OutStages-2]];
+          end
         end
       end
     end
+  end
+
+  always_comb begin
+    resid_est_o = '0;
+    resid_est_o.re = out_re_q[OutStages-1];
+    resid_est_o.h = estimate_q;
   end
 
   assign resid_est_valid_o = out_valid_q[OutStages-1];

@@ -366,11 +366,13 @@ def generate(seed, jobs, stim_path, expect_path):
             if index % 4 == 2:
                 job['stop'] = 1 if index % 8 == 2 else 2
                 job['stop_after'] = rng.randint(1, len(ls_items) - 1)
-            stim.write('J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n' % (
+            # the frequency offset of each layer's CDM group
+            delta = [(2 if job['type2'] else 1) * g for g in job['lambda']]
+            stim.write('J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n' % (
                 index, job['type2'], job['double'], job['cdm'], job['prb_start'],
                 job['prb_count'], job['positions'], job['layer_mask'], job['antennas'],
                 len(ls_items), len(resid_items), len(chan_out), job['stop'], job['stop_after'],
-                job['full_rate'], job['ideal']))
+                job['full_rate'], job['ideal'], *delta))
             stim.write('K %s\n' % ' '.join('%04x' % (c & 0xFFFF) for row in job['coef']
                                            for c in row))
             for t in ls_items:

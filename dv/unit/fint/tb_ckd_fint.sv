@@ -2,7 +2,7 @@ module tb_ckd_fint;
   import ckd_pkg::*;
 
   localparam cfg_t Cfg = CfgDefault;
-  localparam int unsigned JobFields = 16;
+  localparam int unsigned JobFields = 20;
   localparam int unsigned CoefWords = FirSets * FirTaps;
   localparam int unsigned DrainTimeout = 20000;
   localparam longint unsigned CycleLimit = 5_000_000;
@@ -26,6 +26,7 @@ module tb_ckd_fint;
   localparam int unsigned FieldStopAfter = 13;
   localparam int unsigned FieldFullRate = 14;
   localparam int unsigned FieldIdeal = 15;
+  localparam int unsigned FieldDelta = 16;
 
   class fint_job;
     int field[JobFields];
@@ -135,7 +136,7 @@ module tb_ckd_fint;
         entry_job = new();
         if ($sscanf(
                 line,
-                "J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+                "J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
                 entry_job.field[0],
                 entry_job.field[1],
                 entry_job.field[2],
@@ -151,7 +152,11 @@ module tb_ckd_fint;
                 entry_job.field[12],
                 entry_job.field[13],
                 entry_job.field[14],
-                entry_job.field[15]
+                entry_job.field[15],
+                entry_job.field[16],
+                entry_job.field[17],
+                entry_job.field[18],
+                entry_job.field[19]
             ) != JobFields)
           $fatal(1, "unparsed job line: %s", line);
         entry_job.pass1_count = 0;
@@ -419,6 +424,9 @@ module tb_ckd_fint;
     job.num_layers <= 3'($countones(item.field[FieldLayers]));
     job.num_antennas <= 3'(item.field[FieldAntennas]);
     job.fir_coef <= item.coef;
+    for (int l = 0; l < MaxLayers; l++) begin
+      job.layer[l].delta <= 3'(item.field[FieldDelta+l]);
+    end
     if (item.field[FieldFullRate] != 0) begin
       item.ls_valid_percent = 100;
       item.resid_valid_percent = 100;
