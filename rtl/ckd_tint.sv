@@ -30,8 +30,7 @@ module ckd_tint
   localparam int unsigned Prbs = Cfg.MaxPrbs;
   // One antenna per beat sweeps a PRB in four cycles per position, which keeps
   // up with one channel transfer per 12 cycles for up to three positions.
-  localparam int unsigned AntennasPerBeat = 1;
-  localparam int unsigned Beats = NumAntennas / AntennasPerBeat;
+  localparam int unsigned Beats = NumAntennas;
   localparam int unsigned BeatWidth = (Beats > 1) ? $clog2(Beats) : 1;
   localparam int unsigned ChanWords = Prbs * MaxPositions;
   localparam int unsigned ChanAddrWidth = $clog2(ChanWords);
@@ -63,7 +62,6 @@ module ckd_tint
   typedef struct packed {
     logic valid;
     logic [BeatWidth-1:0] beat;
-    logic load;
     logic corr;
     logic start;
     logic finish;
@@ -114,8 +112,8 @@ module ckd_tint
   slope_t slope_q;
   logic sweep_read;
 
-  // the sweep reads the RAM on its own cycles, so the stream waits for them
-  assign chan_ready_o = out_of_reset_q && (state_q != TintDrain) && !sweep_read;
+  // a channel write wins the RAM, and the sweep waits a cycle for it
+  assign chan_ready_o = out_of_reset_q && (state_q != TintDrain);
   assign chan_accept = chan_valid_i && chan_ready_o;
   assign job_start = chan_accept && ((state_q == TintIdle) || (state_q == TintServe));
   assign est_done = chan_accept && chan_i.last_of_est;
@@ -131,6 +129,9 @@ module ckd_tint
   end
 
   // sweep counters, a PRB is swept once its last position is stored
+  // Each beat reads one position and keeps one antenna of it, antenna by
+  // antenna and position by position within it, so the position before is
+  // the one read on the beat before.
   prb_t sweep_prb_q;
   position_t sweep_position_q;
   logic [BeatWidth-1:0] sweep_beat_q;
@@ -145,16 +146,15 @@ module ckd_tint
 
   // the CFO stage takes one layer per cycle, so PRBs finish NumLayers cycles apart
   assign sweep_go = ((state_q == TintCollect) || (state_q == TintDrain))
-      && (sweep_prb_q < ready_prbs_q) && !(sweep_finish && (finish_wait_q != '0));
+      && (sweep_prb_q < ready_prbs_q) && !chan_accept && !(sweep_finish && (finish_wait_q != '0));
   assign last_beat = (sweep_beat_q == BeatWidth'(Beats - 1));
   assign last_position = (sweep_position_q == last_position_q);
   assign sweep_finish = last_position && last_beat;
-  assign sweep_read = sweep_go && (sweep_beat_q == '0);
+  assign sweep_read = sweep_go;
 
   always_comb begin
     sweep_tag.valid  = sweep_go;
     sweep_tag.beat   = sweep_beat_q;
-    sweep_tag.load   = sweep_beat_q == '0;
     sweep_tag.corr   = sweep_position_q != '0;
     sweep_tag.start  = (sweep_position_q == position_t'(1)) && (sweep_beat_q == '0);
     sweep_tag.finish = sweep_finish;
@@ -216,10 +216,10 @@ module ckd_tint
           ready_prbs_q <= ready_prbs_q + 1'b1;
         end
         if (sweep_go) begin
-          sweep_beat_q <= last_beat ? '0 : sweep_beat_q + 1'b1;
-          if (last_beat) begin
-            sweep_position_q <= last_position ? '0 : sweep_position_q + 1'b1;
-            if (last_position) begin
+          sweep_position_q <= last_position ? '0 : sweep_position_q + 1'b1;
+          if (last_position) begin
+            sweep_beat_q <= last_beat ? '0 : sweep_beat_q + 1'b1;
+            if (last_beat) begin
               sweep_prb_q <= sweep_prb_q + 1'b1;
             end
           end
@@ -258,7 +258,9 @@ module ckd_tint
     chan_ram_req  = chan_accept || sweep_read || serve_read;
     chan_ram_we   = chan_accept;
     chan_ram_addr = ChanAddrWidth'({chan_i.prb, chan_i.position});
-    if (sweep_read) begin
+    if (chan_accept) begin
+      chan_ram_addr = ChanAddrWidth'({chan_i.prb, chan_i.position});
+    end else if (sweep_read) begin
       chan_ram_addr = ChanAddrWidth'({sweep_prb_q, sweep_position_q});
     end else if (serve_read) begin
       chan_ram_addr = ChanAddrWidth'({chan_req_i.prb, chan_req_i.segment});
@@ -277,92 +279,88 @@ module ckd_tint
       .rdata_o(chan_ram_rdata)
   );
 
-  // words of the current and previous position
-  chan_word_t word_q;
-  chan_word_t previous_q;
+  // one antenna of the current and the previous position
+  cplx16_t [NumLayers-1:0] current_q;
+  cplx16_t [NumLayers-1:0] previous_q;
 
   always_ff @(posedge clk_i) begin
-    if (tag_q[0].valid && tag_q[0].load) begin
+    if (tag_q[0].valid) begin
       for (int unsigned l = 0; l < NumLayers; l++) begin
-        for (int unsigned a = 0; a < NumAntennas; a++) begin
-          if (lane_en_q[l][a]) begin
-            word_q[l][a]     <= chan_ram_rdata[l][a];
-            previous_q[l][a] <= word_q[l][a];
-          end
+        if (lane_en_q[l][tag_q[0].beat]) begin
+          current_q[l]  <= chan_ram_rdata[l][tag_q[0].beat];
+          previous_q[l] <= current_q[l];
         end
       end
     end
   end
 
   // products of one beat
-  logic [NumLayers-1:0][AntennasPerBeat-1:0] beat_lane_en;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][2*TermWidth-1:0] corr_term;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][SquareWidth-1:0] square_re_q;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][SquareWidth-1:0] square_im_q;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][PowerWidth-1:0] power_q;
+  logic [NumLayers-1:0] beat_lane_en;
+  logic [NumLayers-1:0][2*TermWidth-1:0] corr_term;
+  logic [NumLayers-1:0][SquareWidth-1:0] square_re_q;
+  logic [NumLayers-1:0][SquareWidth-1:0] square_im_q;
+  logic [NumLayers-1:0][PowerWidth-1:0] power_q;
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_layer
-    for (genvar j = 0; j < AntennasPerBeat; j++) begin : g_antenna
-      logic lane_en;
-      logic sum_lane_en;
-      logic corr_en;
-      logic power_en;
-      cplx16_t current;
-      cplx16_t previous;
+    logic lane_en;
+    logic sum_lane_en;
+    logic corr_en;
+    logic power_en;
+    cplx16_t current;
+    cplx16_t previous;
 
-      assign lane_en = lane_en_q[l][tag_q[1].beat*AntennasPerBeat+j];
-      assign sum_lane_en = lane_en_q[l][tag_q[2].beat*AntennasPerBeat+j];
-      assign corr_en = tag_q[1].valid && tag_q[1].corr && lane_en;
-      assign power_en = tag_q[1].valid && lane_en;
-      assign current = word_q[l][tag_q[1].beat*AntennasPerBeat+j];
-      assign previous = previous_q[l][tag_q[1].beat*AntennasPerBeat+j];
-      assign beat_lane_en[l][j] = lane_en_q[l][tag_q[3].beat*AntennasPerBeat+j];
+    assign lane_en = lane_en_q[l][tag_q[1].beat];
+    assign sum_lane_en = lane_en_q[l][tag_q[2].beat];
+    assign corr_en = tag_q[1].valid && tag_q[1].corr && lane_en;
+    assign power_en = tag_q[1].valid && lane_en;
+    assign current = current_q[l];
+    assign previous = previous_q[l];
+    assign beat_lane_en[l] = lane_en_q[l][tag_q[3].beat];
 
-      // correlation with the previous position, conjugate product
-      logic signed [2*16-1:0] product_rr_q;
-      logic signed [2*16-1:0] product_ii_q;
-      logic signed [2*16-1:0] product_ir_q;
-      logic signed [2*16-1:0] product_ri_q;
-      logic signed [TermWidth-1:0] term_re_q;
-      logic signed [TermWidth-1:0] term_im_q;
+    // correlation with the previous position, conjugate product
+    logic signed [2*16-1:0] product_rr_q;
+    logic signed [2*16-1:0] product_ii_q;
+    logic signed [2*16-1:0] product_ir_q;
+    logic signed [2*16-1:0] product_ri_q;
+    logic signed [TermWidth-1:0] term_re_q;
+    logic signed [TermWidth-1:0] term_im_q;
 
-      always_ff @(posedge clk_i) begin
-        if (corr_en) begin
-          product_rr_q <= current.i * previous.i;
-          product_ii_q <= current.q * previous.q;
-          product_ir_q <= current.q * previous.i;
-          product_ri_q <= current.i * previous.q;
-        end
+    always_ff @(posedge clk_i) begin
+      if (corr_en) begin
+        product_rr_q <= current.i * previous.i;
+        product_ii_q <= current.q * previous.q;
+        product_ir_q <= current.q * previous.i;
+        product_ri_q <= current.i * previous.q;
       end
+    end
 
-      always_ff @(posedge clk_i) begin
-        if (tag_q[2].valid && tag_q[2].corr && sum_lane_en) begin
-          term_re_q <= TermWidth'(product_rr_q) + TermWidth'(product_ii_q);
-          term_im_q <= TermWidth'(product_ir_q) - TermWidth'(product_ri_q);
-        end
+    always_ff @(posedge clk_i) begin
+      if (tag_q[2].valid && tag_q[2].corr && sum_lane_en) begin
+        term_re_q <= TermWidth'(product_rr_q) + TermWidth'(product_ii_q);
+        term_im_q <= TermWidth'(product_ir_q) - TermWidth'(product_ri_q);
       end
+    end
 
-      assign corr_term[l][j] = {term_im_q, term_re_q};
+    assign corr_term[l] = {term_im_q, term_re_q};
 
-      // power
-      always_ff @(posedge clk_i) begin
-        if (power_en) begin
-          square_re_q[l][j] <= SquareWidth'(current.i * current.i);
-          square_im_q[l][j] <= SquareWidth'(current.q * current.q);
-        end
+    // power
+    always_ff @(posedge clk_i) begin
+      if (power_en) begin
+        square_re_q[l] <= SquareWidth'(current.i * current.i);
+        square_im_q[l] <= SquareWidth'(current.q * current.q);
       end
+    end
 
-      always_ff @(posedge clk_i) begin
-        if (tag_q[2].valid && sum_lane_en) begin
-          power_q[l][j] <= PowerWidth'(square_re_q[l][j]) + PowerWidth'(square_im_q[l][j]);
-        end
+    always_ff @(posedge clk_i) begin
+      if (tag_q[2].valid && sum_lane_en) begin
+        power_q[l] <= PowerWidth'(square_re_q[l]) + PowerWidth'(square_im_q[l]);
       end
     end
   end
 
   // accumulators, disabled lanes forced to zero
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][2*TermWidth-1:0] corr_masked;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][PowerWidth-1:0] power_masked;
+  logic [NumLayers-1:0][2*TermWidth-1:0] corr_masked;
+  logic [NumLayers-1:0][PowerWidth-1:0] power_masked;
   corr_t [NumLayers-1:0] corr_acc_q;
   corr_t [NumLayers-1:0] corr_next;
   logic [NumLayers-1:0][RsrpWidth-1:0] rsrp_q;
@@ -371,14 +369,12 @@ module ckd_tint
 
   always_comb begin
     for (int unsigned l = 0; l < NumLayers; l++) begin
+      corr_masked[l] = beat_lane_en[l] ? corr_term[l] : '0;
+      power_masked[l] = beat_lane_en[l] ? power_q[l] : '0;
       corr_next[l] = tag_q[3].start ? '0 : corr_acc_q[l];
-      for (int unsigned j = 0; j < AntennasPerBeat; j++) begin
-        corr_masked[l][j] = beat_lane_en[l][j] ? corr_term[l][j] : '0;
-        power_masked[l][j] = beat_lane_en[l][j] ? power_q[l][j] : '0;
-        corr_next[l].re = corr_next[l].re + CorrWidth'($signed(corr_masked[l][j][TermWidth-1:0]));
-        corr_next[l].im = corr_next[l].im +
-            CorrWidth'($signed(corr_masked[l][j][2*TermWidth-1:TermWidth]));
-      end
+      corr_next[l].re = corr_next[l].re + CorrWidth'($signed(corr_masked[l][TermWidth-1:0]));
+      corr_next[l].im = corr_next[l].im +
+          CorrWidth'($signed(corr_masked[l][2*TermWidth-1:TermWidth]));
     end
   end
 
@@ -396,10 +392,7 @@ module ckd_tint
 
   always_comb begin
     for (int unsigned l = 0; l < NumLayers; l++) begin
-      rsrp_next[l] = rsrp_q[l];
-      for (int unsigned j = 0; j < AntennasPerBeat; j++) begin
-        rsrp_next[l] = rsrp_next[l] + RsrpWidth'(power_masked[l][j]);
-      end
+      rsrp_next[l] = rsrp_q[l] + RsrpWidth'(power_masked[l]);
     end
   end
 
@@ -571,13 +564,10 @@ module ckd_tint
   else $error("ckd_tint: CFO RAM written during service");
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_lane_check
-    for (genvar j = 0; j < AntennasPerBeat; j++) begin : g_antenna
-      disabled_lane_zero :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        tag_q[3].valid && !beat_lane_en[l][j]
-          |-> corr_masked[l][j] == '0 && power_masked[l][j] == '0)
-      else $error("ckd_tint: disabled lane %0d/%0d contributes a value", l, j);
-    end
+    disabled_lane_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_q[3].valid && !beat_lane_en[l] |-> corr_masked[l] == '0 && power_masked[l] == '0)
+    else $error("ckd_tint: disabled lane of layer %0d contributes a value", l);
     for (genvar a = 0; a < NumAntennas; a++) begin : g_response
       disabled_response_zero :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -591,10 +581,6 @@ module ckd_tint
       {chan_valid_i, chan_req_valid_i, chan_rsp_ready_i}
   ))
   else $error("ckd_tint: handshake input is unknown");
-
-  beats_divide_antennas :
-  assert property (@(posedge clk_i) Beats * AntennasPerBeat == NumAntennas)
-  else $error("ckd_tint: antennas are not a multiple of the beat width");
 `endif
 
 endmodule
