@@ -111,9 +111,12 @@ module ckd_tint
   position_t position_q;
   slope_t slope_q;
   logic sweep_read;
+  logic rsp_valid_q;
 
   // a channel write wins the RAM, and the sweep waits a cycle for it
-  assign chan_ready_o = out_of_reset_q && (state_q != TintDrain);
+  // The response is read straight from the RAM outputs and the job's sums, so
+  // the next job's first transfer waits until the response is taken.
+  assign chan_ready_o = out_of_reset_q && (state_q != TintDrain) && !rsp_valid_q;
   assign chan_accept = chan_valid_i && chan_ready_o;
   assign job_start = chan_accept && ((state_q == TintIdle) || (state_q == TintServe));
   assign est_done = chan_accept && chan_i.last_of_est;
@@ -230,13 +233,11 @@ module ckd_tint
 
   // service requests
   logic serve_read;
-  logic serve_busy_q;
-  logic rsp_valid_q;
   logic first_q;
 
   // a channel transfer in service starts the next job and wins the RAM
   assign chan_req_ready_o = out_of_reset_q && (state_q == TintServe) && !chan_valid_i
-      && !serve_busy_q && !rsp_valid_q;
+      && !rsp_valid_q;
   assign serve_read = chan_req_valid_i && chan_req_ready_o;
 
   // channel RAM
@@ -477,22 +478,15 @@ module ckd_tint
   );
 
   // response
-  chan_rsp_t rsp_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      serve_busy_q <= 1'b0;
-      rsp_valid_q  <= 1'b0;
+      rsp_valid_q <= 1'b0;
     end else if (flush_i) begin
-      serve_busy_q <= 1'b0;
-      rsp_valid_q  <= 1'b0;
-    end else begin
-      serve_busy_q <= serve_read;
-      if (serve_busy_q) begin
-        rsp_valid_q <= 1'b1;
-      end else if (chan_rsp_ready_i) begin
-        rsp_valid_q <= 1'b0;
-      end
+      rsp_valid_q <= 1'b0;
+    end else if (serve_read) begin
+      rsp_valid_q <= 1'b1;
+    end else if (chan_rsp_ready_i) begin
+      rsp_valid_q <= 1'b0;
     end
   end
 
@@ -502,27 +496,27 @@ module ckd_tint
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (serve_busy_q) begin
-      rsp_q <= '0;
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        for (int unsigned a = 0; a < NumAntennas; a++) begin
-          rsp_q.h[l][a] <= lane_en_q[l][a] ? chan_ram_rdata[l][a] : '0;
+  always_comb begin
+    chan_rsp_o = '0;
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      for (int unsigned a = 0; a < NumAntennas; a++) begin
+        if (lane_en_q[l][a]) begin
+          chan_rsp_o.h[l][a] = chan_ram_rdata[l][a];
         end
-        rsp_q.cfo[l] <= layer_en_q[l] ? cfo_ram_rdata[l] : '0;
-        rsp_q.slope.slope[l] <= layer_en_q[l] ? slope_q.slope[l] : '0;
-        rsp_q.sums.rsrp[l] <= rsrp_q[l];
-        rsp_q.sums.cfo[l] <= cfo_sum_q[l];
       end
-      rsp_q.first <= first_q;
+      if (layer_en_q[l]) begin
+        chan_rsp_o.cfo[l] = cfo_ram_rdata[l];
+        chan_rsp_o.slope.slope[l] = slope_q.slope[l];
+      end
+      chan_rsp_o.sums.rsrp[l] = rsrp_q[l];
+      chan_rsp_o.sums.cfo[l]  = cfo_sum_q[l];
     end
+    chan_rsp_o.first = first_q;
   end
 
   assign chan_rsp_valid_o = rsp_valid_q;
-  assign chan_rsp_o = rsp_q;
 
-  assign idle_o = ((state_q == TintIdle) || (state_q == TintServe)) && !serve_busy_q
-      && !rsp_valid_q;
+  assign idle_o = ((state_q == TintIdle) || (state_q == TintServe)) && !rsp_valid_q;
 
 `ifndef SYNTHESIS
   response_held :
