@@ -40,6 +40,7 @@ module ckd_tint
   localparam int unsigned CfoAddrWidth = $clog2(CfoWords);
   localparam int unsigned CfoBits = NumLayers * $bits(phase16_t);
   localparam int unsigned TermWidth = 33;
+  localparam int unsigned GaussWidth = 34;
   localparam int unsigned CorrWidth = 38;
   localparam int unsigned SquareWidth = 31;
   localparam int unsigned PowerWidth = 32;
@@ -318,27 +319,35 @@ module ckd_tint
     assign previous = previous_q[l];
     assign beat_lane_en[l] = lane_en_q[l][tag_q[3].beat];
 
-    // correlation with the previous position, conjugate product
-    logic signed [2*16-1:0] product_rr_q;
-    logic signed [2*16-1:0] product_ii_q;
-    logic signed [2*16-1:0] product_ir_q;
-    logic signed [2*16-1:0] product_ri_q;
+    // correlation with the previous position, conjugate product from three
+    // real products: re = c(a + b) - b(c - d), im = c(a + b) - a(c + d)
+    // The 17-bit sums are formed in the multiply stage, which leaves time for
+    // them, to avoid a register stage of sums per layer.
+    logic signed [16:0] sum_ab;
+    logic signed [16:0] sum_cd;
+    logic signed [16:0] difference_cd;
+    logic signed [GaussWidth-1:0] product_c_q;
+    logic signed [GaussWidth-1:0] product_a_q;
+    logic signed [GaussWidth-1:0] product_b_q;
     logic signed [TermWidth-1:0] term_re_q;
     logic signed [TermWidth-1:0] term_im_q;
 
+    assign sum_ab = 17'(current.i) + 17'(current.q);
+    assign sum_cd = 17'(previous.i) + 17'(previous.q);
+    assign difference_cd = 17'(previous.i) - 17'(previous.q);
+
     always_ff @(posedge clk_i) begin
       if (corr_en) begin
-        product_rr_q <= current.i * previous.i;
-        product_ii_q <= current.q * previous.q;
-        product_ir_q <= current.q * previous.i;
-        product_ri_q <= current.i * previous.q;
+        product_c_q <= GaussWidth'(previous.i) * GaussWidth'(sum_ab);
+        product_a_q <= GaussWidth'(current.i) * GaussWidth'(sum_cd);
+        product_b_q <= GaussWidth'(current.q) * GaussWidth'(difference_cd);
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (tag_q[2].valid && tag_q[2].corr && sum_lane_en) begin
-        term_re_q <= TermWidth'(product_rr_q) + TermWidth'(product_ii_q);
-        term_im_q <= TermWidth'(product_ir_q) - TermWidth'(product_ri_q);
+        term_re_q <= TermWidth'(product_c_q - product_b_q);
+        term_im_q <= TermWidth'(product_c_q - product_a_q);
       end
     end
 
