@@ -38,8 +38,6 @@ module ckd_fint
   localparam int unsigned PhaseWidth = 24;
   localparam int unsigned StoredPhase = 12;
   localparam int unsigned PilotSlots = 2;
-  localparam int unsigned RotateWidth = 16;
-  localparam int unsigned RotateShift = 15;
   localparam int unsigned RotateStages = 2;
   localparam logic [PhaseWidth-1:0] PhaseRound = PhaseWidth'(1 << 7);
   // every position has M columns, so four positions of 819 need 12 bits
@@ -728,29 +726,13 @@ module ckd_fint
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_restore
     for (genvar p = 0; p < PilotSlots; p++) begin : g_slot
-      logic [RotateWidth-1:0] cosine;
-      logic [RotateWidth-1:0] sine;
-
-      ckd_sincos u_sincos (
-          .clk_i  (clk_i),
-          .en_i   (ramp_lookup && layer_en_q[l]),
-          .phase_i({ramp_phase_q[l][p], 4'b0}),
-          .cos_o  (cosine),
-          .sin_o  (sine)
-      );
-
-      ckd_cmul #(
-          .AWidth  (16),
-          .BWidth  (RotateWidth),
-          .OutWidth(16),
-          .Shift   (RotateShift)
-      ) u_rotate (
-          .clk_i (clk_i),
-          .en_i  (fir_go && layer_en_q[l] && (out_valid || rotate_valid_q[0])),
-          .conj_i(1'b0),
-          .a_i   (filtered_q[l]),
-          .b_i   ({sine, cosine}),
-          .p_o   (column_slice[l][p])
+      ckd_fint_rotate u_rotate (
+          .clk_i     (clk_i),
+          .lookup_i  (ramp_lookup && layer_en_q[l]),
+          .phase_i   (ramp_phase_q[l][p]),
+          .rotate_i  (fir_go && layer_en_q[l] && (out_valid || rotate_valid_q[0])),
+          .sample_i  (filtered_q[l]),
+          .restored_o(column_slice[l][p])
       );
     end
   end
