@@ -46,7 +46,6 @@ module ckd_fint
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned ResidDepth = 128;
   localparam int unsigned ProductWidth = 32;
-  localparam int unsigned PairWidth = ProductWidth + 1;
   localparam int unsigned SumWidth = ProductWidth + 2;
   localparam int unsigned CoefShift = 15;
   localparam int unsigned AntennaWidth = 2;
@@ -54,11 +53,10 @@ module ckd_fint
   localparam int unsigned SetWidth = $clog2(FirSets);
   localparam int unsigned TapWidth = $clog2(FirTaps);
   localparam logic [MaxAntennas-1:0] AntennaMask = MaxAntennas'((1 << NumAntennas) - 1);
-  localparam logic signed [PairWidth-1:0] Half = PairWidth'(1 << (CoefShift - 1));
+  localparam logic signed [ProductWidth+1:0] Half = (ProductWidth + 2)'(1 << (CoefShift - 1));
 
   typedef logic signed [15:0] part_t;
   typedef logic signed [ProductWidth-1:0] product_t;
-  typedef logic signed [PairWidth-1:0] pair_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
   typedef cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] column_t;
@@ -502,14 +500,16 @@ module ckd_fint
 
   assign slope_o = slope;
 
-  // adder tree over three stages
-  logic [2:0] tree_valid_q;
-  logic [2:0][AntennaWidth-1:0] tree_antenna_q;
-  info_t [2:0] tree_info_q;
+  // adder tree over two stages
+  // Each half of the taps is summed as two pairs of products and their sum,
+  // two adds deep, so the tree needs one register stage fewer than pairwise.
+  localparam int unsigned TreeStages = 2;
+
+  logic [TreeStages-1:0] tree_valid_q;
+  logic [TreeStages-1:0][AntennaWidth-1:0] tree_antenna_q;
+  info_t [TreeStages-1:0] tree_info_q;
   product_t [FirTaps-1:0][NumLayers-1:0] add_re;
   product_t [FirTaps-1:0][NumLayers-1:0] add_im;
-  pair_t [NumLayers-1:0][3:0] pair_re_q;
-  pair_t [NumLayers-1:0][3:0] pair_im_q;
   sum_t [NumLayers-1:0][1:0] half_re_q;
   sum_t [NumLayers-1:0][1:0] half_im_q;
   cplx16_t [NumLayers-1:0] filtered_q;
@@ -533,7 +533,7 @@ module ckd_fint
       tree_valid_q    <= '0;
     end else if (fir_go) begin
       product_valid_q <= issue_now && info_q.pass2;
-      tree_valid_q    <= {tree_valid_q[1:0], product_valid_q};
+      tree_valid_q    <= {tree_valid_q[TreeStages-2:0], product_valid_q};
     end
   end
 
@@ -548,27 +548,19 @@ module ckd_fint
         tree_antenna_q[0] <= product_antenna_q;
         tree_info_q[0]    <= product_info_q;
         for (int unsigned l = 0; l < NumLayers; l++) begin
-          for (int unsigned p = 0; p < 3; p++) begin
-            pair_re_q[l][p] <= pair_t'(add_re[2*p][l]) + pair_t'(add_re[2*p+1][l]);
-            pair_im_q[l][p] <= pair_t'(add_im[2*p][l]) + pair_t'(add_im[2*p+1][l]);
-          end
-          pair_re_q[l][3] <= pair_t'(add_re[LastTap][l]) + Half;
-          pair_im_q[l][3] <= pair_t'(add_im[LastTap][l]) + Half;
+          half_re_q[l][0] <= (sum_t'(add_re[0][l]) + sum_t'(add_re[1][l]))
+              + (sum_t'(add_re[2][l]) + sum_t'(add_re[3][l]));
+          half_im_q[l][0] <= (sum_t'(add_im[0][l]) + sum_t'(add_im[1][l]))
+              + (sum_t'(add_im[2][l]) + sum_t'(add_im[3][l]));
+          half_re_q[l][1] <= (sum_t'(add_re[4][l]) + sum_t'(add_re[5][l]))
+              + (sum_t'(add_re[LastTap][l]) + Half);
+          half_im_q[l][1] <= (sum_t'(add_im[4][l]) + sum_t'(add_im[5][l]))
+              + (sum_t'(add_im[LastTap][l]) + Half);
         end
       end
       if (tree_valid_q[0]) begin
         tree_antenna_q[1] <= tree_antenna_q[0];
         tree_info_q[1]    <= tree_info_q[0];
-        for (int unsigned l = 0; l < NumLayers; l++) begin
-          for (int unsigned h = 0; h < 2; h++) begin
-            half_re_q[l][h] <= sum_t'(pair_re_q[l][2*h]) + sum_t'(pair_re_q[l][2*h+1]);
-            half_im_q[l][h] <= sum_t'(pair_im_q[l][2*h]) + sum_t'(pair_im_q[l][2*h+1]);
-          end
-        end
-      end
-      if (tree_valid_q[1]) begin
-        tree_antenna_q[2] <= tree_antenna_q[1];
-        tree_info_q[2]    <= tree_info_q[1];
         for (int unsigned l = 0; l < NumLayers; l++) begin
           filtered_q[l].i <= saturate((half_re_q[l][0] + half_re_q[l][1]) >>> CoefShift);
           filtered_q[l].q <= saturate((half_im_q[l][0] + half_im_q[l][1]) >>> CoefShift);
@@ -586,7 +578,6 @@ module ckd_fint
   info_t out_info;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [MaxAntennas-1:0] out_write;
-  column_t pair_q;
   column_t chan_q;
   logic chan_valid_q;
   prb_t chan_prb_q;
@@ -594,12 +585,12 @@ module ckd_fint
   logic chan_last_q;
   logic chan_last_of_est_q;
 
-  assign out_valid = tree_valid_q[2];
-  assign out_antenna = tree_antenna_q[2];
-  assign out_info = tree_info_q[2];
+  assign out_valid = tree_valid_q[TreeStages-1];
+  assign out_antenna = tree_antenna_q[TreeStages-1];
+  assign out_info = tree_info_q[TreeStages-1];
   assign out_last_antenna = (out_antenna == last_antenna_q);
   // a finished channel transfer must leave before the next one is written
-  assign fir_go = !(out_valid && out_info.chan && chan_valid_q && !chan_ready_i);
+  assign fir_go = !(out_valid && (out_info.chan || out_info.pair) && chan_valid_q && !chan_ready_i);
 
   always_comb begin
     for (int unsigned a = 0; a < MaxAntennas; a++) begin
@@ -610,12 +601,12 @@ module ckd_fint
   for (genvar l = 0; l < NumLayers; l++) begin : g_chan
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       always_ff @(posedge clk_i) begin
+        // the even column of a type 2 pair waits in the output register
         if (out_write[a]) begin
           if (out_info.pair) begin
-            pair_q[l][a] <= filtered_q[l];
-          end
-          if (out_info.chan) begin
-            chan_q[l][a] <= type2_q ? pair_sum(pair_q[l][a], filtered_q[l]) : filtered_q[l];
+            chan_q[l][a] <= filtered_q[l];
+          end else if (out_info.chan) begin
+            chan_q[l][a] <= type2_q ? pair_sum(chan_q[l][a], filtered_q[l]) : filtered_q[l];
           end
         end
       end
@@ -676,9 +667,9 @@ module ckd_fint
   logic ramp_load;
   logic ramp_lookup;
 
-  assign ramp_load = fir_go && product_valid_q && (product_antenna_q == first_antenna_q);
-  assign ramp_lookup = fir_go && ((tree_valid_q[0] && (tree_antenna_q[0] == first_antenna_q))
-      || (tree_valid_q[1] && (tree_antenna_q[1] == first_antenna_q)));
+  assign ramp_load = issue_now && info_q.pass2 && (antenna_q == first_antenna_q);
+  assign ramp_lookup = fir_go && ((product_valid_q && (product_antenna_q == first_antenna_q))
+      || (tree_valid_q[0] && (tree_antenna_q[0] == first_antenna_q)));
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_ramp
     logic [PhaseWidth-1:0] slope_phase;
@@ -702,14 +693,13 @@ module ckd_fint
 
     always_ff @(posedge clk_i) begin
       if (ramp_load && layer_en_q[l]) begin
-        ramp_base_q[l] <= product_info_q.first_column ? '0 : ramp_base_q[l] + ramp_step_q[l];
+        ramp_base_q[l] <= info_q.first_column ? '0 : ramp_base_q[l] + ramp_step_q[l];
         for (int unsigned p = 0; p < PilotSlots; p++) begin
           // the low bits only feed the rounding carry
           /* verilator lint_off UNUSEDSIGNAL */
           logic [PhaseWidth-1:0] phase;
           /* verilator lint_on UNUSEDSIGNAL */
-          phase = product_info_q.first_column ? ramp_offset_q[l][p]
-              : ramp_base_q[l] + ramp_next_q[l][p];
+          phase = info_q.first_column ? ramp_offset_q[l][p] : ramp_base_q[l] + ramp_next_q[l][p];
           ramp_phase_q[l][p] <= phase[PhaseWidth-1-:StoredPhase];
         end
       end

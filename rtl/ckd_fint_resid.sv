@@ -37,7 +37,7 @@ module ckd_fint_resid
   localparam int unsigned OffsetWidth = 3;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned PilotSlots = 2;
-  localparam int unsigned OutStages = 3;
+  localparam int unsigned OutStages = 2;
   // floor(k / 12) as (k * 5462) >> 16 and floor(k / 6) as (k * 10923) >> 16, exact below 4096
   localparam int unsigned DivShift = 16;
   localparam int unsigned DivWidth = ScWidth + 14;
@@ -213,11 +213,10 @@ module ckd_fint_resid
   assign floor_o = floor_q;
 
   // column store, one bank per antenna
-  resid_t [OutStages-1:0] out_re_q;
-  logic [SlotWidth-1:0] slot1_q;
-  logic [OutStages-2:0] pilot_slot_q;
+  resid_t [  OutStages-1:0] out_re_q;
+  logic   [  SlotWidth-1:0] slot1_q;
+  logic   [  OutStages-1:0] pilot_slot_q;
   slice_t [NumAntennas-1:0] column;
-  cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] estimate_q;
 
   for (genvar a = 0; a < NumAntennas; a++) begin : g_store
     logic [SliceWidth-1:0] word;
@@ -264,7 +263,7 @@ module ckd_fint_resid
           out_re_q[stage] <= out_re_q[stage-1];
         end
       end
-      for (int unsigned stage = 1; stage < OutStages - 1; stage++) begin
+      for (int unsigned stage = 1; stage < OutStages; stage++) begin
         if (out_valid_q[stage-1]) begin
           pilot_slot_q[stage] <= pilot_slot_q[stage-1];
         end
@@ -273,23 +272,18 @@ module ckd_fint_resid
   end
 
   // estimates of layers without a pilot at the RE are zero
-  always_ff @(posedge clk_i) begin
-    if (advance && out_valid_q[OutStages-2]) begin
-      estimate_q <= '0;
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        for (int unsigned a = 0; a < NumAntennas; a++) begin
-          if (lane_en[l][a] && out_re_q[OutStages-2].pilot[l].present) begin
-            estimate_q[l][a] <= column[a][l][pilot_slot_q[OutStages-2]];
-          end
-        end
-      end
-    end
-  end
-
+  // The register file output holds while the stage is stalled, because it is
+  // read only when the pipeline advances, so it drives the output directly.
   always_comb begin
     resid_est_o = '0;
     resid_est_o.re = out_re_q[OutStages-1];
-    resid_est_o.h = estimate_q;
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      for (int unsigned a = 0; a < NumAntennas; a++) begin
+        if (lane_en[l][a] && out_re_q[OutStages-1].pilot[l].present) begin
+          resid_est_o.h[l][a] = column[a][l][pilot_slot_q[OutStages-1]];
+        end
+      end
+    end
   end
 
   assign resid_est_valid_o = out_valid_q[OutStages-1];
