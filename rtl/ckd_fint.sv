@@ -181,19 +181,34 @@ module ckd_fint
   ls_t  ls_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ckd_skid #(
-      .T(ls_t)
-  ) u_ls_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (ls_valid_i),
-      .in_ready_o (ls_ready_o),
-      .in_i       (ls_i),
-      .out_valid_o(ls_head_valid),
-      .out_ready_i(ls_take),
-      .out_o      (ls_head)
-  );
+  logic ls_ready_q;
+  logic ls_accept;
+  logic ls_head_next;
+
+  // one entry that takes a pilot only when empty, so ready is a register; a
+  // pilot every two cycles is more than the window can push
+  assign ls_accept = ls_valid_i && ls_ready_q;
+  assign ls_head_next = ls_accept || (ls_head_valid && !ls_take);
+  assign ls_ready_o = ls_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ls_head_valid <= 1'b0;
+      ls_ready_q    <= 1'b0;
+    end else if (flush_i) begin
+      ls_head_valid <= 1'b0;
+      ls_ready_q    <= 1'b1;
+    end else begin
+      ls_head_valid <= ls_head_next;
+      ls_ready_q    <= !ls_head_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ls_accept) begin
+      ls_head <= ls_i;
+    end
+  end
 
   // push and issue control
   // each push writes one pilot into the window and opens at most one column,
@@ -661,8 +676,7 @@ module ckd_fint
   // rounding as a phase formed from k at each residual.
   logic [NumLayers-1:0][PhaseWidth-1:0] ramp_step_q;
   logic [NumLayers-1:0][PilotSlots-1:0][PhaseWidth-1:0] ramp_offset_q;
-  logic [NumLayers-1:0][PilotSlots-1:0][PhaseWidth-1:0] ramp_next_q;
-  logic [NumLayers-1:0][PhaseWidth-1:0] ramp_base_q;
+  logic [NumLayers-1:0][PhaseWidth-1:0] ramp_next_q;
   logic [NumLayers-1:0][PilotSlots-1:0][StoredPhase-1:0] ramp_phase_q;
   logic ramp_load;
   logic ramp_lookup;
@@ -673,33 +687,32 @@ module ckd_fint
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_ramp
     logic [PhaseWidth-1:0] slope_phase;
-    logic [PhaseWidth-1:0] spacing_phase;
+    logic [PhaseWidth-1:0] base;
 
-    assign slope_phase   = unsigned'(slope.slope[l]);
-    assign spacing_phase = type2_q ? (slope_phase << 2) + (slope_phase << 1) : slope_phase << 2;
+    assign slope_phase = unsigned'(slope.slope[l]);
+    // phase at the column's first subcarrier, slope * spacing * m
+    assign base = info_q.first_column ? '0 : ramp_next_q[l];
 
     // job constants once the slope is known
     always_ff @(posedge clk_i) begin
-      ramp_step_q[l] <= spacing_phase;
+      ramp_step_q[l] <= type2_q ? (slope_phase << 2) + (slope_phase << 1) : slope_phase << 2;
       for (int unsigned p = 0; p < PilotSlots; p++) begin
         logic [2:0] offset;
         offset = delta_q[l] + (type2_q ? 3'(p) : 3'(2 * p));
         ramp_offset_q[l][p] <= (offset[0] ? slope_phase : '0) + (offset[1] ? slope_phase << 1 : '0)
             + (offset[2] ? slope_phase << 2 : '0) + PhaseRound;
-        ramp_next_q[l][p] <= spacing_phase + (offset[0] ? slope_phase : '0)
-            + (offset[1] ? slope_phase << 1 : '0) + (offset[2] ? slope_phase << 2 : '0) + PhaseRound;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (ramp_load && layer_en_q[l]) begin
-        ramp_base_q[l] <= info_q.first_column ? '0 : ramp_base_q[l] + ramp_step_q[l];
+        ramp_next_q[l] <= base + ramp_step_q[l];
         for (int unsigned p = 0; p < PilotSlots; p++) begin
           // the low bits only feed the rounding carry
           /* verilator lint_off UNUSEDSIGNAL */
           logic [PhaseWidth-1:0] phase;
           /* verilator lint_on UNUSEDSIGNAL */
-          phase = info_q.first_column ? ramp_offset_q[l][p] : ramp_base_q[l] + ramp_next_q[l][p];
+          phase = base + ramp_offset_q[l][p];
           ramp_phase_q[l][p] <= phase[PhaseWidth-1-:StoredPhase];
         end
       end
@@ -853,6 +866,10 @@ module ckd_fint
       else $error("ckd_fint: disabled lane %0d/%0d carries a channel estimate", l, a);
     end
   end
+
+  ls_head_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ls_accept |-> !ls_head_valid)
+  else $error("ckd_fint: LS pilot accepted over a waiting one");
 
   handshake_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
