@@ -112,7 +112,7 @@ Units
      - phase-slope timing estimate per layer (pass 1), FIR across pilots with
        edge coefficient sets (pass 2), per-PRB estimates, ramp-restored pilot
        estimates for residuals
-     - FIR delay lines
+     - pilot window, column store 4 × 8 × 256 bits, residual delay buffer
    * - ckd_tint
      - channel RAM with per-PRB estimates of every position, CFO per PRB and
        layer, segment service to ckd_wgt, RSRP sums
@@ -281,6 +281,47 @@ the first layer's pilot only if the stream had a gap, so ckd_ls holds an RE
 back for one cycle when that would happen. At one RE per cycle the stream
 never waits.
 
+Filter and ramp restore in ckd_fint
+-----------------------------------
+
+The pilot window holds the seven pilot indices around the filtered one, every
+layer and antenna, in flops. A push writes the newest pilot into one cell of a
+ring, and each cell's coefficient follows its tap. A column is issued one
+antenna per cycle, so 56 multipliers (seven taps, four layers, real and
+imaginary part) serve all four antennas in the four cycles that a type 1
+pilot index takes. In pass 1 the multipliers of cells 0 and 1 form the
+slope's correlation of the newest pilot with the one before it, and the slope
+unit has no multipliers of its own. The seven products of a layer are summed
+in two stages, each half of the taps two adds deep.
+
+The ramp is restored once per column and not at every residual RE. A layer
+has exactly two pilot REs in a column, k = 4m + Δ and k + 2 for type 1 and
+k = 6m + Δ and k + 1 for type 2, so each filtered antenna is rotated for both
+by eight rotators (four layers, two REs). The phase slope · k is kept modulo
+2^24 as a sum over the columns of a position, with the rounding of the
+numerics chapter, so the rotated values are the ones a rotation at each RE
+would give. The column store keeps both values of every layer, and a residual
+selects its RE by subcarrier bit 1 (type 1) or bit 0 (type 2) and drives
+ckd_cov straight from the store's output.
+
+The LS stream enters through one register that takes a pilot only when it is
+empty. That accepts a pilot every two cycles, twice the type 1 rate.
+
+CFO sweep in ckd_tint
+---------------------
+
+A PRB is swept once its last position is stored, one antenna per beat. Every
+other beat reads one position from the channel RAM and keeps two antennas of
+it, pair by pair and position by position within a pair, so the position
+before is the one read before and only two antennas of two positions are
+held. A channel transfer waits a cycle when it meets a read, which the
+output register of ckd_fint absorbs. The correlation with the
+previous position uses three real products per layer, and the power for the
+RSRP two. The CFO of a PRB runs through one CORDIC and one scaling multiply,
+a layer per cycle, so PRBs finish at least four cycles apart. Responses to
+ckd_wgt come straight from the RAM outputs and the job's sums, so the next
+job's first channel transfer waits while a response is pending.
+
 Rates and cycle budget
 ----------------------
 
@@ -347,7 +388,7 @@ before that job has written it.
      - 273 × 4 × 512 bits
    * - FIR column store
      - ckd_fint
-     - 4 antennas × 8 columns × 128 bits
+     - 4 antennas × 8 columns × 256 bits
    * - covariance RAM
      - ckd_cov
      - 273 groups × 16 sums × 36 bits, kept as 512 and 64 bits
@@ -596,3 +637,9 @@ stage, because a registered weight sum would need a second copy of the PRB's
 weights. In ckd_llr the offset from the midpoint is subtracted ahead of the
 multiply by d/2. That subtract is 19 bits wide, because the low 10 bits of
 1024 · mg · p/2 are zero, and it saves a register per bit.
+
+The ramp restore of ckd_fint (``ckd_fint_rotate``) and the position
+correlation of ckd_tint also form each complex product from three real
+products, with their 17-bit sums added in the multiply stage. A register of
+sums would cost more flops than it saves, and the stage still closes at
+2.78 ns.

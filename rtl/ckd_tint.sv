@@ -32,6 +32,10 @@ module ckd_tint
   // up with one channel transfer per 12 cycles for up to three positions.
   localparam int unsigned Beats = NumAntennas;
   localparam int unsigned BeatWidth = (Beats > 1) ? $clog2(Beats) : 1;
+  // antennas kept from one read, and the groups of them in a PRB
+  localparam int unsigned Held = (NumAntennas % 2 == 0) ? 2 : 1;
+  localparam int unsigned Groups = NumAntennas / Held;
+  localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned ChanWords = Prbs * MaxPositions;
   localparam int unsigned ChanAddrWidth = $clog2(ChanWords);
   localparam int unsigned ChanBits = NumLayers * NumAntennas * $bits(cplx16_t);
@@ -63,6 +67,8 @@ module ckd_tint
   typedef struct packed {
     logic valid;
     logic [BeatWidth-1:0] beat;
+    logic load;
+    logic slot;
     logic corr;
     logic start;
     logic finish;
@@ -114,10 +120,10 @@ module ckd_tint
   logic sweep_read;
   logic rsp_valid_q;
 
-  // a channel write wins the RAM, and the sweep waits a cycle for it
+  // the sweep reads the RAM on its own cycles, so the stream waits for them
   // The response is read straight from the RAM outputs and the job's sums, so
   // the next job's first transfer waits until the response is taken.
-  assign chan_ready_o = out_of_reset_q && (state_q != TintDrain) && !rsp_valid_q;
+  assign chan_ready_o = out_of_reset_q && (state_q != TintDrain) && !rsp_valid_q && !sweep_read;
   assign chan_accept = chan_valid_i && chan_ready_o;
   assign job_start = chan_accept && ((state_q == TintIdle) || (state_q == TintServe));
   assign est_done = chan_accept && chan_i.last_of_est;
@@ -133,14 +139,16 @@ module ckd_tint
   end
 
   // sweep counters, a PRB is swept once its last position is stored
-  // Each beat reads one position and keeps one antenna of it, antenna by
-  // antenna and position by position within it, so the position before is
-  // the one read on the beat before.
+  // Every other beat reads one position and keeps two antennas of it, group
+  // by group and position by position within a group, so the position before
+  // is the one read before.
   prb_t sweep_prb_q;
   position_t sweep_position_q;
-  logic [BeatWidth-1:0] sweep_beat_q;
+  logic [GroupWidth-1:0] sweep_group_q;
+  logic sweep_slot_q;
   logic sweep_go;
-  logic last_beat;
+  logic last_slot;
+  logic last_group;
   logic last_position;
   logic sweep_finish;
   sweep_tag_t sweep_tag;
@@ -150,17 +158,20 @@ module ckd_tint
 
   // the CFO stage takes one layer per cycle, so PRBs finish NumLayers cycles apart
   assign sweep_go = ((state_q == TintCollect) || (state_q == TintDrain))
-      && (sweep_prb_q < ready_prbs_q) && !chan_accept && !(sweep_finish && (finish_wait_q != '0));
-  assign last_beat = (sweep_beat_q == BeatWidth'(Beats - 1));
+      && (sweep_prb_q < ready_prbs_q) && !(sweep_finish && (finish_wait_q != '0));
+  assign last_slot = (sweep_slot_q == 1'(Held - 1));
+  assign last_group = (sweep_group_q == GroupWidth'(Groups - 1));
   assign last_position = (sweep_position_q == last_position_q);
-  assign sweep_finish = last_position && last_beat;
-  assign sweep_read = sweep_go;
+  assign sweep_finish = last_group && last_position && last_slot;
+  assign sweep_read = sweep_go && !sweep_slot_q;
 
   always_comb begin
-    sweep_tag.valid  = sweep_go;
-    sweep_tag.beat   = sweep_beat_q;
-    sweep_tag.corr   = sweep_position_q != '0;
-    sweep_tag.start  = (sweep_position_q == position_t'(1)) && (sweep_beat_q == '0);
+    sweep_tag.valid = sweep_go;
+    sweep_tag.beat = BeatWidth'(sweep_group_q * Held) + BeatWidth'(sweep_slot_q);
+    sweep_tag.load = !sweep_slot_q;
+    sweep_tag.slot = sweep_slot_q;
+    sweep_tag.corr = sweep_position_q != '0;
+    sweep_tag.start  = (sweep_position_q == position_t'(1)) && (sweep_group_q == '0) && !sweep_slot_q;
     sweep_tag.finish = sweep_finish;
   end
 
@@ -171,7 +182,8 @@ module ckd_tint
       ready_prbs_q     <= '0;
       sweep_prb_q      <= '0;
       sweep_position_q <= '0;
-      sweep_beat_q     <= '0;
+      sweep_group_q    <= '0;
+      sweep_slot_q     <= 1'b0;
       tag_q            <= '0;
       finish_wait_q    <= '0;
     end else if (flush_i) begin
@@ -180,7 +192,8 @@ module ckd_tint
       ready_prbs_q     <= '0;
       sweep_prb_q      <= '0;
       sweep_position_q <= '0;
-      sweep_beat_q     <= '0;
+      sweep_group_q    <= '0;
+      sweep_slot_q     <= 1'b0;
       tag_q            <= '0;
       finish_wait_q    <= '0;
     end else begin
@@ -214,17 +227,21 @@ module ckd_tint
         ready_prbs_q     <= last_position_in ? prb_t'(1) : '0;
         sweep_prb_q      <= '0;
         sweep_position_q <= '0;
-        sweep_beat_q     <= '0;
+        sweep_group_q    <= '0;
+        sweep_slot_q     <= 1'b0;
       end else begin
         if (chan_accept && last_position_in) begin
           ready_prbs_q <= ready_prbs_q + 1'b1;
         end
         if (sweep_go) begin
-          sweep_position_q <= last_position ? '0 : sweep_position_q + 1'b1;
-          if (last_position) begin
-            sweep_beat_q <= last_beat ? '0 : sweep_beat_q + 1'b1;
-            if (last_beat) begin
-              sweep_prb_q <= sweep_prb_q + 1'b1;
+          sweep_slot_q <= !last_slot;
+          if (last_slot) begin
+            sweep_position_q <= last_position ? '0 : sweep_position_q + 1'b1;
+            if (last_position) begin
+              sweep_group_q <= last_group ? '0 : sweep_group_q + 1'b1;
+              if (last_group) begin
+                sweep_prb_q <= sweep_prb_q + 1'b1;
+              end
             end
           end
         end
@@ -260,9 +277,7 @@ module ckd_tint
     chan_ram_req  = chan_accept || sweep_read || serve_read;
     chan_ram_we   = chan_accept;
     chan_ram_addr = ChanAddrWidth'({chan_i.prb, chan_i.position});
-    if (chan_accept) begin
-      chan_ram_addr = ChanAddrWidth'({chan_i.prb, chan_i.position});
-    end else if (sweep_read) begin
+    if (sweep_read) begin
       chan_ram_addr = ChanAddrWidth'({sweep_prb_q, sweep_position_q});
     end else if (serve_read) begin
       chan_ram_addr = ChanAddrWidth'({chan_req_i.prb, chan_req_i.segment});
@@ -281,16 +296,18 @@ module ckd_tint
       .rdata_o(chan_ram_rdata)
   );
 
-  // one antenna of the current and the previous position
-  cplx16_t [NumLayers-1:0] current_q;
-  cplx16_t [NumLayers-1:0] previous_q;
+  // two antennas of the current and the previous position
+  cplx16_t [NumLayers-1:0][Held-1:0] current_q;
+  cplx16_t [NumLayers-1:0][Held-1:0] previous_q;
 
   always_ff @(posedge clk_i) begin
-    if (tag_q[0].valid) begin
+    if (tag_q[0].valid && tag_q[0].load) begin
       for (int unsigned l = 0; l < NumLayers; l++) begin
-        if (lane_en_q[l][tag_q[0].beat]) begin
-          current_q[l]  <= chan_ram_rdata[l][tag_q[0].beat];
-          previous_q[l] <= current_q[l];
+        for (int unsigned h = 0; h < Held; h++) begin
+          if (lane_en_q[l][tag_q[0].beat+BeatWidth'(h)]) begin
+            current_q[l][h]  <= chan_ram_rdata[l][tag_q[0].beat+BeatWidth'(h)];
+            previous_q[l][h] <= current_q[l][h];
+          end
         end
       end
     end
@@ -315,8 +332,8 @@ module ckd_tint
     assign sum_lane_en = lane_en_q[l][tag_q[2].beat];
     assign corr_en = tag_q[1].valid && tag_q[1].corr && lane_en;
     assign power_en = tag_q[1].valid && lane_en;
-    assign current = current_q[l];
-    assign previous = previous_q[l];
+    assign current = current_q[l][tag_q[1].slot];
+    assign previous = previous_q[l][tag_q[1].slot];
     assign beat_lane_en[l] = lane_en_q[l][tag_q[3].beat];
 
     // correlation with the previous position, conjugate product from three
