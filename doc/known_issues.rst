@@ -103,15 +103,20 @@ Weaknesses
   noise is small against the signal. The cases use a diagonal loading of 4.
 * The ckd_wgt unit bench bounds the weight error by 2^-10 + 2^10 / λmin(An),
   a bound fitted to the reference's results over 60 seeds, not derived.
-* ckd_fint holds the LS stream for up to 13 cycles at the end of each position
-  in pass 2 to flush the filter, about 50 cycles per four-position job.
+* ckd_fint holds the LS stream at the end of each position in pass 2 to flush
+  the filter. Its LS input register takes a pilot only when empty, so the
+  stream catches up more slowly after the flush. In the unit bench's
+  full-rate four-position job the LS stream runs up to 23 cycles late and the
+  last estimate ends 32 cycles after an ideal unit (limit 48).
 * ckd_tint sweeps a PRB in four cycles per position, so a four-position job
   ends its CFO sweep about 4 cycles per PRB (about 1,100 cycles at 273 PRBs)
   after the last channel transfer. Jobs of up to three positions are not
   delayed.
 * The FIR coefficient banks of ckd_cmd (3,584 bits) and the pilot window of
   ckd_fint (3,584 bits) stay flops. The bank reaches ckd_fint as part of the
-  job struct, and the window is read in full every cycle.
+  job struct. The window is read one antenna per cycle, but a push writes all
+  four antennas of a cell at once, and a RAM per cell would need a register
+  of its own output before the multipliers.
 * Internal stream readies of ckd_dmrs and ckd_dma can be high while the block
   is in reset. No port of the block accepts a transfer then.
 * The ckd_dmrs jump proof checks offsets below 64 by bounded model checking

@@ -426,12 +426,20 @@ module ckd_fint
   logic [AntennaWidth-1:0] product_antenna_q;
   info_t product_info_q;
 
+  // the antenna is picked first, so the slope's two pilots share those muxes
+  cplx16_t [FirTaps-1:0][NumLayers-1:0] cell_sample;
+
   always_comb begin
+    for (int unsigned t = 0; t < FirTaps; t++) begin
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        cell_sample[t][l] = window_q[t][l][antenna_q];
+      end
+    end
     later   = '0;
     earlier = '0;
     for (int unsigned l = 0; l < NumLayers; l++) begin
-      later[l]   = window_q[newest_q][l][antenna_q];
-      earlier[l] = window_q[previous_q][l][antenna_q];
+      later[l]   = cell_sample[newest_q][l];
+      earlier[l] = cell_sample[previous_q][l];
     end
   end
 
@@ -455,10 +463,10 @@ module ckd_fint
 
       if (t < SlopeCells) begin : g_shared
         assign factor = info_q.pass2 ? coef_q[t] : ((t == 0) ? earlier[l].i : earlier[l].q);
-        assign sample = info_q.pass2 ? window_q[t][l][antenna_q] : later[l];
+        assign sample = info_q.pass2 ? cell_sample[t][l] : later[l];
       end else begin : g_filter
         assign factor = coef_q[t];
-        assign sample = window_q[t][l][antenna_q];
+        assign sample = cell_sample[t][l];
       end
 
       always_ff @(posedge clk_i) begin
