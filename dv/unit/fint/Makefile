@@ -6,7 +6,7 @@ PYTHON  ?= python3
 SEEDS   ?= 1 2 3
 FINT_JOBS ?= 16
 
-SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_sincos.sv $(RTL)/ckd_cordic.sv \
+SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_sincos.sv \
            $(RTL)/ckd_lzc.sv $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_fifo.sv \
            $(RTL)/ckd_fint_slope.sv $(RTL)/ckd_fint_resid.sv $(RTL)/ckd_fint_rotate.sv \
            $(RTL)/ckd_fint.sv
