@@ -248,7 +248,9 @@ module ckd_fint
 
   assign issue_now = issuing_q && fir_go;
   assign issue_last = issue_now && (antenna_q == last_antenna_q);
-  assign window_free = !issuing_q || issue_last;
+  // a column of one antenna still takes two cycles, because the ramp factors
+  // of its two pilot REs come from one lookup table per layer in turn
+  assign window_free = !issuing_q || (issue_last && (first_antenna_q != last_antenna_q));
   assign zero_push = (zero_left_q != '0);
   assign push_first = !zero_push && ls_head.first;
   assign push_index = push_first ? '0 : push_index_q;
@@ -687,11 +689,18 @@ module ckd_fint
   logic [NumLayers-1:0][PhaseWidth-1:0] ramp_next_q;
   logic [NumLayers-1:0][PilotSlots-1:0][StoredPhase-1:0] ramp_phase_q;
   logic ramp_load;
+  logic ramp_first;
+  logic ramp_second;
   logic ramp_lookup;
+  logic ramp_capture;
 
-  assign ramp_load = issue_now && info_q.pass2 && (antenna_q == first_antenna_q);
-  assign ramp_lookup = fir_go && ((product_valid_q && (product_antenna_q == first_antenna_q))
-      || (tree_valid_q[0] && (tree_antenna_q[0] == first_antenna_q)));
+  // phases when the column opens, then the factor of RE 0 looked up at its
+  // first issue, that of RE 1 a cycle later, and each held from its stage on
+  assign ramp_load = push && push_pass2 && opens;
+  assign ramp_first = issue_now && info_q.pass2 && (antenna_q == first_antenna_q);
+  assign ramp_second = fir_go && product_valid_q && (product_antenna_q == first_antenna_q);
+  assign ramp_capture = fir_go && tree_valid_q[0] && (tree_antenna_q[0] == first_antenna_q);
+  assign ramp_lookup = ramp_first || ramp_second || ramp_capture;
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_ramp
     logic [PhaseWidth-1:0] slope_phase;
@@ -699,7 +708,7 @@ module ckd_fint
 
     assign slope_phase = unsigned'(slope.slope[l]);
     // phase at the column's first subcarrier, slope * spacing * m
-    assign base = info_q.first_column ? '0 : ramp_next_q[l];
+    assign base = info_next.first_column ? '0 : ramp_next_q[l];
 
     // job constants once the slope is known
     always_ff @(posedge clk_i) begin
@@ -736,16 +745,16 @@ module ckd_fint
   cplx16_t [MaxLayers-1:0][PilotSlots-1:0] column_slice;
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_restore
-    for (genvar p = 0; p < PilotSlots; p++) begin : g_slot
-      ckd_fint_rotate u_rotate (
-          .clk_i     (clk_i),
-          .lookup_i  (ramp_lookup && layer_en_q[l]),
-          .phase_i   (ramp_phase_q[l][p]),
-          .rotate_i  (fir_go && layer_en_q[l] && (out_valid || rotate_valid_q[0])),
-          .sample_i  (filtered_q[l]),
-          .restored_o(column_slice[l][p])
-      );
-    end
+    ckd_fint_rotate u_rotate (
+        .clk_i     (clk_i),
+        .lookup_i  (ramp_lookup && layer_en_q[l]),
+        .phase_i   (ramp_first ? ramp_phase_q[l][0] : ramp_phase_q[l][1]),
+        .capture_i ({fir_go && out_valid && (out_antenna == first_antenna_q), ramp_capture}),
+        .direct_i  (out_antenna == first_antenna_q),
+        .rotate_i  (fir_go && layer_en_q[l] && (out_valid || rotate_valid_q[0])),
+        .sample_i  (filtered_q[l]),
+        .restored_o(column_slice[l])
+    );
   end
 
   for (genvar l = NumLayers; l < MaxLayers; l++) begin : g_unused_layer
