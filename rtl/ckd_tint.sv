@@ -392,7 +392,8 @@ module ckd_tint
   corr_t [NumLayers-1:0] corr_next;
   logic [NumLayers-1:0][RsrpWidth-1:0] rsrp_q;
   logic finish_valid_q;
-  corr_t [NumLayers-1:0] finish_corr_q;
+  logic finish_corr_q;
+  corr_t [NumLayers-1:0] finish_corr;
 
   always_comb begin
     for (int unsigned l = 0; l < NumLayers; l++) begin
@@ -436,9 +437,13 @@ module ckd_tint
       corr_acc_q <= corr_next;
     end
     if (tag_q[3].valid && tag_q[3].finish) begin
-      finish_corr_q <= tag_q[3].corr ? corr_next : '0;
+      finish_corr_q <= tag_q[3].corr;
     end
   end
+
+  // The accumulator holds a finished PRB's sum until the next PRB's first
+  // correlation, at least two beats later, which the CFO stage reads it before.
+  assign finish_corr = finish_corr_q ? corr_acc_q : '0;
 
   // cfo per PRB and layer
   logic cfo_valid;
@@ -454,7 +459,7 @@ module ckd_tint
       .rst_ni    (rst_ni),
       .flush_i   (flush_i),
       .valid_i   (finish_valid_q),
-      .corr_i    (finish_corr_q),
+      .corr_i    (finish_corr),
       .layer_en_i(layer_en_q),
       .scale_i   (cfo_scale_q),
       .valid_o   (cfo_valid),
