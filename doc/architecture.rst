@@ -297,7 +297,10 @@ in two stages, each half of the taps two adds deep.
 The ramp is restored once per column and not at every residual RE. A layer
 has exactly two pilot REs in a column, k = 4m + Δ and k + 2 for type 1 and
 k = 6m + Δ and k + 1 for type 2, so each filtered antenna is rotated for both
-by eight rotators (four layers, two REs). The phase slope · k is kept modulo
+by eight rotators (four layers, two REs). Each layer looks up the factors of
+its two REs from one sine table, one at the column's first issue and one a
+cycle later, and holds both for the column, so a column takes at least two
+cycles even with one antenna. The phase slope · k is kept modulo
 2^24 as a sum over the columns of a position, with the rounding of the
 numerics chapter, so the rotated values are the ones a rotation at each RE
 would give. The column store keeps both values of every layer, and a residual
