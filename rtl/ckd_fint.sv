@@ -34,12 +34,7 @@ module ckd_fint
   localparam int unsigned LastTap = FirTaps - 1;
   localparam int unsigned EdgeLimit = 3;
   localparam int unsigned SlopeCells = 2;
-  // ramp phases are 24 bits, of which the rounded top 12 reach the sine table
-  localparam int unsigned PhaseWidth = 24;
-  localparam int unsigned StoredPhase = 12;
   localparam int unsigned PilotSlots = 2;
-  localparam int unsigned RotateStages = 2;
-  localparam logic [PhaseWidth-1:0] PhaseRound = PhaseWidth'(1 << 7);
   // every position has M columns, so four positions of 819 need 12 bits
   localparam int unsigned ColumnWidth = 12;
   localparam int unsigned Slots = 8;
@@ -680,19 +675,16 @@ module ckd_fint
     chan_o.slope       = slope;
   end
 
-  // ramp phase of the two pilot REs of each layer in a column
-  // Pilot slot s of a layer sits at k = spacing * m + delta + s * step, so the
-  // phase slope * k is kept modulo 2^24 as a sum over columns, with the same
-  // rounding as a phase formed from k at each residual.
-  logic [NumLayers-1:0][PhaseWidth-1:0] ramp_step_q;
-  logic [NumLayers-1:0][PilotSlots-1:0][PhaseWidth-1:0] ramp_offset_q;
-  logic [NumLayers-1:0][PhaseWidth-1:0] ramp_next_q;
-  logic [NumLayers-1:0][PilotSlots-1:0][StoredPhase-1:0] ramp_phase_q;
+  // ramp restore and column store writes
   logic ramp_load;
   logic ramp_first;
   logic ramp_second;
-  logic ramp_lookup;
   logic ramp_capture;
+  logic ramp_idle;
+  logic [MaxAntennas-1:0] column_write;
+  logic [ColumnWidth-1:0] column_written;
+  logic column_done;
+  cplx16_t [MaxLayers-1:0][PilotSlots-1:0] column_slice;
 
   // phases when the column opens, then the factor of RE 0 looked up at its
   // first issue, that of RE 1 a cycle later, and each held from its stage on
@@ -700,100 +692,36 @@ module ckd_fint
   assign ramp_first = issue_now && info_q.pass2 && (antenna_q == first_antenna_q);
   assign ramp_second = fir_go && product_valid_q && (product_antenna_q == first_antenna_q);
   assign ramp_capture = fir_go && tree_valid_q[0] && (tree_antenna_q[0] == first_antenna_q);
-  assign ramp_lookup = ramp_first || ramp_second || ramp_capture;
 
-  for (genvar l = 0; l < NumLayers; l++) begin : g_ramp
-    logic [PhaseWidth-1:0] slope_phase;
-    logic [PhaseWidth-1:0] base;
-
-    assign slope_phase = unsigned'(slope.slope[l]);
-    // phase at the column's first subcarrier, slope * spacing * m
-    assign base = info_next.first_column ? '0 : ramp_next_q[l];
-
-    // job constants once the slope is known
-    always_ff @(posedge clk_i) begin
-      ramp_step_q[l] <= type2_q ? (slope_phase << 2) + (slope_phase << 1) : slope_phase << 2;
-      for (int unsigned p = 0; p < PilotSlots; p++) begin
-        logic [2:0] offset;
-        offset = delta_q[l] + (type2_q ? 3'(p) : 3'(2 * p));
-        ramp_offset_q[l][p] <= (offset[0] ? slope_phase : '0) + (offset[1] ? slope_phase << 1 : '0)
-            + (offset[2] ? slope_phase << 2 : '0) + PhaseRound;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (ramp_load && layer_en_q[l]) begin
-        ramp_next_q[l] <= base + ramp_step_q[l];
-        for (int unsigned p = 0; p < PilotSlots; p++) begin
-          // the low bits only feed the rounding carry
-          /* verilator lint_off UNUSEDSIGNAL */
-          logic [PhaseWidth-1:0] phase;
-          /* verilator lint_on UNUSEDSIGNAL */
-          phase = base + ramp_offset_q[l][p];
-          ramp_phase_q[l][p] <= phase[PhaseWidth-1-:StoredPhase];
-        end
-      end
-    end
-  end
-
-  // ramp restore of each filtered antenna, written to the column store
-  logic [RotateStages-1:0] rotate_valid_q;
-  logic [RotateStages-1:0][AntennaWidth-1:0] rotate_antenna_q;
-  logic [RotateStages-1:0][ColumnWidth-1:0] rotate_column_q;
-  logic rotate_last;
-  logic [MaxAntennas-1:0] column_write;
-  cplx16_t [MaxLayers-1:0][PilotSlots-1:0] column_slice;
-
-  for (genvar l = 0; l < NumLayers; l++) begin : g_restore
-    ckd_fint_rotate u_rotate (
-        .clk_i     (clk_i),
-        .lookup_i  (ramp_lookup && layer_en_q[l]),
-        .phase_i   (ramp_first ? ramp_phase_q[l][0] : ramp_phase_q[l][1]),
-        .capture_i ({fir_go && out_valid && (out_antenna == first_antenna_q), ramp_capture}),
-        .direct_i  (out_antenna == first_antenna_q),
-        .rotate_i  (fir_go && layer_en_q[l] && (out_valid || rotate_valid_q[0])),
-        .sample_i  (filtered_q[l]),
-        .restored_o(column_slice[l])
-    );
-  end
-
-  for (genvar l = NumLayers; l < MaxLayers; l++) begin : g_unused_layer
-    assign column_slice[l] = '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rotate_valid_q <= '0;
-    end else if (flush_i) begin
-      rotate_valid_q <= '0;
-    end else if (fir_go) begin
-      rotate_valid_q <= {rotate_valid_q[RotateStages-2:0], out_valid};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fir_go) begin
-      if (out_valid) begin
-        rotate_antenna_q[0] <= out_antenna;
-        rotate_column_q[0]  <= out_info.column;
-      end
-      for (int unsigned stage = 1; stage < RotateStages; stage++) begin
-        if (rotate_valid_q[stage-1]) begin
-          rotate_antenna_q[stage] <= rotate_antenna_q[stage-1];
-          rotate_column_q[stage]  <= rotate_column_q[stage-1];
-        end
-      end
-    end
-  end
-
-  assign rotate_last = (rotate_antenna_q[RotateStages-1] == last_antenna_q);
-
-  always_comb begin
-    for (int unsigned a = 0; a < MaxAntennas; a++) begin
-      column_write[a] = fir_go && rotate_valid_q[RotateStages-1]
-          && (rotate_antenna_q[RotateStages-1] == AntennaWidth'(a)) && (a < NumAntennas);
-    end
-  end
+  ckd_fint_ramp #(
+      .Cfg        (Cfg),
+      .ColumnWidth(ColumnWidth)
+  ) u_ramp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .type2_i        (type2_q),
+      .delta_i        (delta_q),
+      .layer_en_i     (layer_en_q),
+      .first_antenna_i(first_antenna_q),
+      .last_antenna_i (last_antenna_q),
+      .slope_i        (slope),
+      .go_i           (fir_go),
+      .load_i         (ramp_load),
+      .first_column_i (info_next.first_column),
+      .first_i        (ramp_first),
+      .second_i       (ramp_second),
+      .capture_i      (ramp_capture),
+      .valid_i        (out_valid),
+      .antenna_i      (out_antenna),
+      .column_i       (out_info.column),
+      .filtered_i     (filtered_q),
+      .write_o        (column_write),
+      .column_o       (column_written),
+      .slice_o        (column_slice),
+      .done_o         (column_done),
+      .idle_o         (ramp_idle)
+  );
 
   // residuals
   logic resid_idle;
@@ -817,9 +745,9 @@ module ckd_fint
       .resid_ready_o    (resid_ready_o),
       .resid_i          (resid_i),
       .column_write_i   (column_write),
-      .column_slot_i    (rotate_column_q[RotateStages-1][SlotWidth-1:0]),
+      .column_slot_i    (column_written[SlotWidth-1:0]),
       .column_slice_i   (column_slice),
-      .column_done_i    (fir_go && rotate_valid_q[RotateStages-1] && rotate_last),
+      .column_done_i    (column_done),
       .floor_o          (floor),
       .pass_done_o      (pass_done),
       .resid_est_valid_o(resid_est_valid_o),
@@ -829,7 +757,7 @@ module ckd_fint
   );
 
   assign idle_o = !ls_head_valid && !issuing_q && (zero_left_q == '0) && !product_valid_q
-      && !(|tree_valid_q) && !(|rotate_valid_q) && !chan_valid_q && slope_idle && resid_idle;
+      && !(|tree_valid_q) && ramp_idle && !chan_valid_q && slope_idle && resid_idle;
 
 `ifndef SYNTHESIS
   chan_held :
@@ -857,12 +785,9 @@ module ckd_fint
 
   store_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |column_write |-> {1'b0, rotate_column_q[RotateStages-1]}
+    |column_write |-> {1'b0, column_written}
       < {1'b0, floor} + (ColumnWidth + 1)'(Slots))
-  else
-    $error(
-        "ckd_fint: column %0d overwrites a column still needed", rotate_column_q[RotateStages-1]
-    );
+  else $error("ckd_fint: column %0d overwrites a column still needed", column_written);
 
   for (genvar t = 0; t < FirTaps; t++) begin : g_tap_check
     for (genvar l = 0; l < NumLayers; l++) begin : g_layer
