@@ -84,6 +84,17 @@ Missed targets
   slot in the butterflies, and 2,808 flops hold stage banks of 15 words or
   fewer, which the RAM wrappers keep in flops below 4,096 bits.
 
+* ckd_fint is still among the largest units. Synthesized alone (``make
+  synth SYNTH_TOPS=ckd_fint``) it held 310,423 cells and 12,994 flip-flops
+  before its last changes (the LS input register, the iterative slope
+  CORDIC and the shared ramp factor tables), which were not synthesized
+  again. Most of its cells are multipliers that the rate needs. A type 1
+  pilot index arrives every four cycles with four layers and four antennas,
+  so the filter keeps its 56 multipliers busy on every cycle of pass 2, and
+  the ramp restore of two pilot REs per layer keeps 24 more. Fewer would need
+  a slower filter, and at half rate pass 2 of use case 1 would take about
+  6,500 cycles longer (two positions of 3,276 RE positions).
+
 Weaknesses
 ----------
 

@@ -165,15 +165,15 @@ included. Registers count edge-triggered flops.
      - 0
      - 725
    * - ckd_fint
-     - 376,457
-     - 17,258
-     - 12
-     - 1,180
+     - 310,423
+     - 12,994
+     - 20
+     - 1,212
    * - ckd_tint
-     - 133,000
-     - 6,466
+     - 76,908
+     - 3,467
      - 13
-     - 948
+     - 965
    * - ckd_cov
      - 195,882
      - 9,777
@@ -209,6 +209,11 @@ included. Registers count edge-triggered flops.
      - 80,000
      -
      - 0
+
+The ckd_fint row was measured before the unit's last changes (its LS input
+register, the iterative slope CORDIC and the shared ramp factor tables), which
+remove cells and were not synthesized again. The sum row predates the present
+ckd_fint and ckd_tint rows.
 
 The sum of the units is about twice the cell budget and 1.6 times the
 flip-flop budget. Before this release the ten units other than ckd_wgt held
