@@ -85,10 +85,8 @@ Missed targets
   fewer, which the RAM wrappers keep in flops below 4,096 bits.
 
 * ckd_fint is still among the largest units. Synthesized alone (``make
-  synth SYNTH_TOPS=ckd_fint``) it held 310,423 cells and 12,994 flip-flops
-  before its last changes (the LS input register, the iterative slope
-  CORDIC and the shared ramp factor tables), which were not synthesized
-  again. Most of its cells are multipliers that the rate needs. A type 1
+  synth SYNTH_TOPS=ckd_fint``) it holds 241,333 cells and 12,111
+  flip-flops, with 709 ps of setup slack. Most of its cells are multipliers that the rate needs. A type 1
   pilot index arrives every four cycles with four layers and four antennas,
   so the filter keeps its 56 multipliers busy on every cycle of pass 2, and
   the ramp restore of two pilot REs per layer keeps 24 more. Fewer would need

@@ -165,10 +165,10 @@ included. Registers count edge-triggered flops.
      - 0
      - 725
    * - ckd_fint
-     - 310,423
-     - 12,994
+     - 241,333
+     - 12,111
      - 20
-     - 1,212
+     - 709
    * - ckd_tint
      - 76,908
      - 3,467
@@ -210,10 +210,7 @@ included. Registers count edge-triggered flops.
      -
      - 0
 
-The ckd_fint row was measured before the unit's last changes (its LS input
-register, the iterative slope CORDIC and the shared ramp factor tables), which
-remove cells and were not synthesized again. The sum row predates the present
-ckd_fint and ckd_tint rows.
+The sum row predates the present ckd_fint and ckd_tint rows.
 
 The sum of the units is about twice the cell budget and 1.6 times the
 flip-flop budget. Before this release the ten units other than ckd_wgt held
