@@ -88,9 +88,9 @@ Missed targets
   synth SYNTH_TOPS=ckd_fint``) it holds 241,333 cells and 12,111
   flip-flops, with 709 ps of setup slack. Most of its cells are multipliers
   that the rate needs. A type 1 pilot index arrives every four cycles with
-  four layers and four antennas,
-  so the filter keeps its 56 multipliers busy on every cycle of pass 2, and
-  the ramp restore of two pilot REs per layer keeps 24 more. Fewer would need
+  four layers and four antennas, so the filter keeps its 56 multipliers busy
+  on every cycle of pass 2, and the ramp restore of two pilot REs per layer
+  keeps 24 more. Fewer would need
   a slower filter, and at half rate pass 2 of use case 1 would take about
   6,500 cycles longer (two positions of 3,276 RE positions).
 
