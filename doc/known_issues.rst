@@ -87,6 +87,15 @@ Missed targets
   of the requirements. The misses lie in ckd_cmd_regs and ckd_cmd_decode and
   in the demapper and report formatter of ckd_llr, and their cause is not
   established. doc/verification.rst lists them with the other low figures.
+* ckd_fint is still among the largest units. Synthesized alone (``make
+  synth SYNTH_TOPS=ckd_fint``) it holds 241,333 cells and 12,111
+  flip-flops, with 709 ps of setup slack. Most of its cells are multipliers
+  that the rate needs. A type 1 pilot index arrives every four cycles with
+  four layers and four antennas, so the filter keeps its 56 multipliers busy
+  on every cycle of pass 2, and the ramp restore of two pilot REs per layer
+  keeps 24 more. Fewer would need
+  a slower filter, and at half rate pass 2 of use case 1 would take about
+  6,500 cycles longer (two positions of 3,276 RE positions).
 
 Weaknesses
 ----------
@@ -107,16 +116,21 @@ Weaknesses
   noise is small against the signal. The cases use a diagonal loading of 4.
 * The ckd_wgt unit bench bounds the weight error by 2^-10 + 2^10 / λmin(An),
   a bound fitted to the reference's results over 60 seeds, not derived.
-* ckd_fint holds the LS stream for up to 13 cycles at the end of each position
-  in pass 2 to flush the filter, about 50 cycles per four-position job.
+* ckd_fint holds the LS stream at the end of each position in pass 2 to flush
+  the filter. Its LS input register takes a pilot only when empty, so the
+  stream catches up more slowly after the flush. In the unit bench's
+  full-rate four-position job the LS stream runs up to 23 cycles late and the
+  last estimate ends 32 cycles after an ideal unit (limit 48).
 * ckd_tint sweeps a PRB in four cycles per position, so a four-position job
   ends its CFO sweep about 4 cycles per PRB (about 1,100 cycles at 273 PRBs)
   after the last channel transfer. Jobs of up to three positions are not
   delayed.
 * The running job's FIR bank (1,792 bits) is copied from the coefficient RAM
   of ckd_cmd into flops, and the pilot window of ckd_fint (3,584 bits) stays
-  flops. The bank reaches ckd_fint as part of the job struct, and the window
-  is read in full every cycle.
+  flops. The bank reaches ckd_fint as part of the job struct. The window is
+  read one antenna per cycle, but a push writes all four antennas of a cell at
+  once, and a RAM per cell would need a register of its own output before the
+  multipliers.
 * The second estimation pass of a job waits for the copy of its FIR bank,
   which ends about 115 cycles after the job starts, so a job whose first
   pass is shorter (a few PRBs with one or two positions) starts its second

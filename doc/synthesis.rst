@@ -163,15 +163,15 @@ edge-triggered flops.
      - 0
      - 765
    * - ckd_fint
-     - 376,457
-     - 17,258
-     - 12
-     - 1,180
+     - 241,333
+     - 12,111
+     - 20
+     - 709
    * - ckd_tint
-     - 133,000
-     - 6,466
+     - 76,908
+     - 3,467
      - 13
-     - 948
+     - 965
    * - ckd_cov
      - 162,057
      - 7,232

@@ -33,13 +33,14 @@ module ckd_fint
   localparam int unsigned CenterTap = FirTaps / 2;
   localparam int unsigned LastTap = FirTaps - 1;
   localparam int unsigned EdgeLimit = 3;
+  localparam int unsigned SlopeCells = 2;
+  localparam int unsigned PilotSlots = 2;
   // every position has M columns, so four positions of 819 need 12 bits
   localparam int unsigned ColumnWidth = 12;
   localparam int unsigned Slots = 8;
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned ResidDepth = 128;
   localparam int unsigned ProductWidth = 32;
-  localparam int unsigned PairWidth = ProductWidth + 1;
   localparam int unsigned SumWidth = ProductWidth + 2;
   localparam int unsigned CoefShift = 15;
   localparam int unsigned AntennaWidth = 2;
@@ -47,11 +48,10 @@ module ckd_fint
   localparam int unsigned SetWidth = $clog2(FirSets);
   localparam int unsigned TapWidth = $clog2(FirTaps);
   localparam logic [MaxAntennas-1:0] AntennaMask = MaxAntennas'((1 << NumAntennas) - 1);
-  localparam logic signed [PairWidth-1:0] Half = PairWidth'(1 << (CoefShift - 1));
+  localparam logic signed [ProductWidth+1:0] Half = (ProductWidth + 2)'(1 << (CoefShift - 1));
 
   typedef logic signed [15:0] part_t;
   typedef logic signed [ProductWidth-1:0] product_t;
-  typedef logic signed [PairWidth-1:0] pair_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
   typedef cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] column_t;
@@ -62,6 +62,7 @@ module ckd_fint
 
   typedef struct packed {
     logic pass2;
+    logic first_column;
     logic end_of_pass1;
     logic [ColumnWidth-1:0] column;
     position_t position;
@@ -118,6 +119,7 @@ module ckd_fint
   logic [MaxAntennas-1:0] antenna_en_q;
   logic [AntennaWidth-1:0] first_antenna_q;
   logic [AntennaWidth-1:0] last_antenna_q;
+  logic [MaxLayers-1:0][2:0] delta_q;
   lane_mask_t lane_en;
   logic [PilotIndexWidth-1:0] pilots;
 
@@ -136,6 +138,7 @@ module ckd_fint
       antenna_en_q    <= '0;
       first_antenna_q <= '0;
       last_antenna_q  <= '0;
+      delta_q         <= '0;
     end else begin
       type2_q    <= job_i.dmrs_type2;
       double_q   <= job_i.double_symbol;
@@ -147,6 +150,7 @@ module ckd_fint
       end
       for (int unsigned l = 0; l < MaxLayers; l++) begin
         layer_en_q[l] <= job_i.layer_enable[l] && (l < NumLayers);
+        delta_q[l]    <= job_i.layer[l].delta;
       end
       for (int unsigned a = 0; a < MaxAntennas; a++) begin
         antenna_en_q[a] <= job_i.antenna_enable[a] && (a < NumAntennas);
@@ -172,19 +176,34 @@ module ckd_fint
   ls_t  ls_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ckd_skid #(
-      .T(ls_t)
-  ) u_ls_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (ls_valid_i),
-      .in_ready_o (ls_ready_o),
-      .in_i       (ls_i),
-      .out_valid_o(ls_head_valid),
-      .out_ready_i(ls_take),
-      .out_o      (ls_head)
-  );
+  logic ls_ready_q;
+  logic ls_accept;
+  logic ls_head_next;
+
+  // one entry that takes a pilot only when empty, so ready is a register; a
+  // pilot every two cycles is more than the window can push
+  assign ls_accept = ls_valid_i && ls_ready_q;
+  assign ls_head_next = ls_accept || (ls_head_valid && !ls_take);
+  assign ls_ready_o = ls_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ls_head_valid <= 1'b0;
+      ls_ready_q    <= 1'b0;
+    end else if (flush_i) begin
+      ls_head_valid <= 1'b0;
+      ls_ready_q    <= 1'b1;
+    end else begin
+      ls_head_valid <= ls_head_next;
+      ls_ready_q    <= !ls_head_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ls_accept) begin
+      ls_head <= ls_i;
+    end
+  end
 
   // push and issue control
   // each push writes one pilot into the window and opens at most one column,
@@ -224,7 +243,9 @@ module ckd_fint
 
   assign issue_now = issuing_q && fir_go;
   assign issue_last = issue_now && (antenna_q == last_antenna_q);
-  assign window_free = !issuing_q || issue_last;
+  // a column of one antenna still takes two cycles, because the ramp factors
+  // of its two pilot REs come from one lookup table per layer in turn
+  assign window_free = !issuing_q || (issue_last && (first_antenna_q != last_antenna_q));
   assign zero_push = (zero_left_q != '0);
   assign push_first = !zero_push && ls_head.first;
   assign push_index = push_first ? '0 : push_index_q;
@@ -248,6 +269,7 @@ module ckd_fint
 
   always_comb begin
     info_next.pass2 = push_pass2;
+    info_next.first_column = (column_pilot == '0);
     info_next.end_of_pass1 = !push_pass2 && ls_head.last_of_pass;
     info_next.column = issued_q;
     info_next.position = zero_push ? zero_position_q : ls_head.position;
@@ -386,18 +408,91 @@ module ckd_fint
     end
   end
 
-  // timing slope, pass 1
+  // fir products, one antenna of every layer and cell per cycle
+  // In pass 1 the multipliers of cells 0 and 1 form the slope's correlation of
+  // the newest pilot with the one before it, so the slope has none of its own.
+
   cplx16_t [MaxLayers-1:0] later;
   cplx16_t [MaxLayers-1:0] earlier;
-  logic slope_idle;
-  slope_t slope;
+  logic [FirTaps-1:0][NumLayers-1:0] tap_mask;
+  logic [FirTaps-1:0][NumLayers-1:0] tap_mask_q;
+  logic [FirTaps-1:0][NumLayers-1:0] product_en;
+  product_t [FirTaps-1:0][NumLayers-1:0] product_re_q;
+  product_t [FirTaps-1:0][NumLayers-1:0] product_im_q;
+  logic product_valid_q;
+  logic [AntennaWidth-1:0] product_antenna_q;
+  info_t product_info_q;
+
+  // the antenna is picked first, so the slope's two pilots share those muxes
+  cplx16_t [FirTaps-1:0][NumLayers-1:0] cell_sample;
 
   always_comb begin
+    for (int unsigned t = 0; t < FirTaps; t++) begin
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        cell_sample[t][l] = window_q[t][l][antenna_q];
+      end
+    end
     later   = '0;
     earlier = '0;
     for (int unsigned l = 0; l < NumLayers; l++) begin
-      later[l]   = window_q[newest_q][l][antenna_q];
-      earlier[l] = window_q[previous_q][l][antenna_q];
+      later[l]   = cell_sample[newest_q][l];
+      earlier[l] = cell_sample[previous_q][l];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < FirTaps; t++) begin
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        tap_mask[t][l] = window_valid_q[t] && layer_en_q[l] && antenna_en_q[antenna_q];
+        if (info_q.pass2) begin
+          product_en[t][l] = issue_now && tap_mask[t][l];
+        end else begin
+          product_en[t][l] = issue_now && (t < SlopeCells) && layer_en_q[l];
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < FirTaps; t++) begin : g_tap
+    for (genvar l = 0; l < NumLayers; l++) begin : g_layer
+      part_t   factor;
+      cplx16_t sample;
+
+      if (t < SlopeCells) begin : g_shared
+        assign factor = info_q.pass2 ? coef_q[t] : ((t == 0) ? earlier[l].i : earlier[l].q);
+        assign sample = info_q.pass2 ? cell_sample[t][l] : later[l];
+      end else begin : g_filter
+        assign factor = coef_q[t];
+        assign sample = cell_sample[t][l];
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (product_en[t][l]) begin
+          product_re_q[t][l] <= product_t'(factor) * product_t'($signed(sample.i));
+          product_im_q[t][l] <= product_t'(factor) * product_t'($signed(sample.q));
+        end
+      end
+    end
+  end
+
+  // timing slope, pass 1
+  logic slope_idle;
+  slope_t slope;
+  logic [MaxLayers-1:0][ProductWidth-1:0] real_real;
+  logic [MaxLayers-1:0][ProductWidth-1:0] imag_imag;
+  logic [MaxLayers-1:0][ProductWidth-1:0] imag_real;
+  logic [MaxLayers-1:0][ProductWidth-1:0] real_imag;
+
+  always_comb begin
+    real_real = '0;
+    imag_imag = '0;
+    imag_real = '0;
+    real_imag = '0;
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      real_real[l] = product_re_q[0][l];
+      imag_real[l] = product_im_q[0][l];
+      real_imag[l] = product_re_q[1][l];
+      imag_imag[l] = product_im_q[1][l];
     end
   end
 
@@ -413,8 +508,10 @@ module ckd_fint
       .issue_i      (issue_now && !info_q.pass2),
       .end_i        (info_q.end_of_pass1 && (antenna_q == last_antenna_q)),
       .antenna_i    (antenna_q),
-      .later_i      (later),
-      .earlier_i    (earlier),
+      .real_real_i  (real_real),
+      .imag_imag_i  (imag_imag),
+      .imag_real_i  (imag_real),
+      .real_imag_i  (real_imag),
       .slope_valid_o(slope_valid_o),
       .slope_ready_i(slope_ready_i),
       .slope_o      (slope),
@@ -423,46 +520,16 @@ module ckd_fint
 
   assign slope_o = slope;
 
-  // fir products, one antenna of every layer and cell per cycle
-  logic [FirTaps-1:0][NumLayers-1:0] tap_mask;
-  logic [FirTaps-1:0][NumLayers-1:0] tap_mask_q;
-  product_t [FirTaps-1:0][NumLayers-1:0] product_re_q;
-  product_t [FirTaps-1:0][NumLayers-1:0] product_im_q;
-  logic product_valid_q;
-  logic [AntennaWidth-1:0] product_antenna_q;
-  info_t product_info_q;
+  // adder tree over two stages
+  // Each half of the taps is summed as two pairs of products and their sum,
+  // two adds deep, so the tree needs one register stage fewer than pairwise.
+  localparam int unsigned TreeStages = 2;
 
-  always_comb begin
-    for (int unsigned t = 0; t < FirTaps; t++) begin
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        tap_mask[t][l] = window_valid_q[t] && layer_en_q[l] && antenna_en_q[antenna_q];
-      end
-    end
-  end
-
-  for (genvar t = 0; t < FirTaps; t++) begin : g_tap
-    for (genvar l = 0; l < NumLayers; l++) begin : g_layer
-      always_ff @(posedge clk_i) begin
-        if (issue_now && info_q.pass2 && tap_mask[t][l]) begin
-          product_re_q[t][l] <= product_t'(coef_q[t]) * product_t'($signed(
-              window_q[t][l][antenna_q].i
-          ));
-          product_im_q[t][l] <= product_t'(coef_q[t]) * product_t'($signed(
-              window_q[t][l][antenna_q].q
-          ));
-        end
-      end
-    end
-  end
-
-  // adder tree over three stages
-  logic [2:0] tree_valid_q;
-  logic [2:0][AntennaWidth-1:0] tree_antenna_q;
-  info_t [2:0] tree_info_q;
+  logic [TreeStages-1:0] tree_valid_q;
+  logic [TreeStages-1:0][AntennaWidth-1:0] tree_antenna_q;
+  info_t [TreeStages-1:0] tree_info_q;
   product_t [FirTaps-1:0][NumLayers-1:0] add_re;
   product_t [FirTaps-1:0][NumLayers-1:0] add_im;
-  pair_t [NumLayers-1:0][3:0] pair_re_q;
-  pair_t [NumLayers-1:0][3:0] pair_im_q;
   sum_t [NumLayers-1:0][1:0] half_re_q;
   sum_t [NumLayers-1:0][1:0] half_im_q;
   cplx16_t [NumLayers-1:0] filtered_q;
@@ -486,7 +553,7 @@ module ckd_fint
       tree_valid_q    <= '0;
     end else if (fir_go) begin
       product_valid_q <= issue_now && info_q.pass2;
-      tree_valid_q    <= {tree_valid_q[1:0], product_valid_q};
+      tree_valid_q    <= {tree_valid_q[TreeStages-2:0], product_valid_q};
     end
   end
 
@@ -501,27 +568,19 @@ module ckd_fint
         tree_antenna_q[0] <= product_antenna_q;
         tree_info_q[0]    <= product_info_q;
         for (int unsigned l = 0; l < NumLayers; l++) begin
-          for (int unsigned p = 0; p < 3; p++) begin
-            pair_re_q[l][p] <= pair_t'(add_re[2*p][l]) + pair_t'(add_re[2*p+1][l]);
-            pair_im_q[l][p] <= pair_t'(add_im[2*p][l]) + pair_t'(add_im[2*p+1][l]);
-          end
-          pair_re_q[l][3] <= pair_t'(add_re[LastTap][l]) + Half;
-          pair_im_q[l][3] <= pair_t'(add_im[LastTap][l]) + Half;
+          half_re_q[l][0] <= (sum_t'(add_re[0][l]) + sum_t'(add_re[1][l]))
+              + (sum_t'(add_re[2][l]) + sum_t'(add_re[3][l]));
+          half_im_q[l][0] <= (sum_t'(add_im[0][l]) + sum_t'(add_im[1][l]))
+              + (sum_t'(add_im[2][l]) + sum_t'(add_im[3][l]));
+          half_re_q[l][1] <= (sum_t'(add_re[4][l]) + sum_t'(add_re[5][l]))
+              + (sum_t'(add_re[LastTap][l]) + Half);
+          half_im_q[l][1] <= (sum_t'(add_im[4][l]) + sum_t'(add_im[5][l]))
+              + (sum_t'(add_im[LastTap][l]) + Half);
         end
       end
       if (tree_valid_q[0]) begin
         tree_antenna_q[1] <= tree_antenna_q[0];
         tree_info_q[1]    <= tree_info_q[0];
-        for (int unsigned l = 0; l < NumLayers; l++) begin
-          for (int unsigned h = 0; h < 2; h++) begin
-            half_re_q[l][h] <= sum_t'(pair_re_q[l][2*h]) + sum_t'(pair_re_q[l][2*h+1]);
-            half_im_q[l][h] <= sum_t'(pair_im_q[l][2*h]) + sum_t'(pair_im_q[l][2*h+1]);
-          end
-        end
-      end
-      if (tree_valid_q[1]) begin
-        tree_antenna_q[2] <= tree_antenna_q[1];
-        tree_info_q[2]    <= tree_info_q[1];
         for (int unsigned l = 0; l < NumLayers; l++) begin
           filtered_q[l].i <= saturate((half_re_q[l][0] + half_re_q[l][1]) >>> CoefShift);
           filtered_q[l].q <= saturate((half_im_q[l][0] + half_im_q[l][1]) >>> CoefShift);
@@ -530,7 +589,7 @@ module ckd_fint
     end
   end
 
-  // column store write and channel estimates
+  // channel estimates
   logic out_valid;
   logic out_last_antenna;
   logic [AntennaWidth-1:0] out_antenna;
@@ -538,9 +597,7 @@ module ckd_fint
   /* verilator lint_off UNUSEDSIGNAL */
   info_t out_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MaxAntennas-1:0] column_write;
-  cplx16_t [MaxLayers-1:0] column_slice;
-  column_t pair_q;
+  logic [MaxAntennas-1:0] out_write;
   column_t chan_q;
   logic chan_valid_q;
   prb_t chan_prb_q;
@@ -548,33 +605,28 @@ module ckd_fint
   logic chan_last_q;
   logic chan_last_of_est_q;
 
-  assign out_valid = tree_valid_q[2];
-  assign out_antenna = tree_antenna_q[2];
-  assign out_info = tree_info_q[2];
+  assign out_valid = tree_valid_q[TreeStages-1];
+  assign out_antenna = tree_antenna_q[TreeStages-1];
+  assign out_info = tree_info_q[TreeStages-1];
   assign out_last_antenna = (out_antenna == last_antenna_q);
   // a finished channel transfer must leave before the next one is written
-  assign fir_go = !(out_valid && out_info.chan && chan_valid_q && !chan_ready_i);
+  assign fir_go = !(out_valid && (out_info.chan || out_info.pair) && chan_valid_q && !chan_ready_i);
 
   always_comb begin
-    column_slice = '0;
-    for (int unsigned l = 0; l < NumLayers; l++) begin
-      column_slice[l] = filtered_q[l];
-    end
     for (int unsigned a = 0; a < MaxAntennas; a++) begin
-      column_write[a] = fir_go && out_valid && (out_antenna == AntennaWidth'(a))
-          && (a < NumAntennas);
+      out_write[a] = fir_go && out_valid && (out_antenna == AntennaWidth'(a)) && (a < NumAntennas);
     end
   end
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_chan
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       always_ff @(posedge clk_i) begin
-        if (column_write[a]) begin
+        // the even column of a type 2 pair waits in the output register
+        if (out_write[a]) begin
           if (out_info.pair) begin
-            pair_q[l][a] <= filtered_q[l];
-          end
-          if (out_info.chan) begin
-            chan_q[l][a] <= type2_q ? pair_sum(pair_q[l][a], filtered_q[l]) : filtered_q[l];
+            chan_q[l][a] <= filtered_q[l];
+          end else if (out_info.chan) begin
+            chan_q[l][a] <= type2_q ? pair_sum(chan_q[l][a], filtered_q[l]) : filtered_q[l];
           end
         end
       end
@@ -623,6 +675,54 @@ module ckd_fint
     chan_o.slope       = slope;
   end
 
+  // ramp restore and column store writes
+  logic ramp_load;
+  logic ramp_first;
+  logic ramp_second;
+  logic ramp_capture;
+  logic ramp_idle;
+  logic [MaxAntennas-1:0] column_write;
+  logic [ColumnWidth-1:0] column_written;
+  logic column_done;
+  cplx16_t [MaxLayers-1:0][PilotSlots-1:0] column_slice;
+
+  // phases when the column opens, then the factor of RE 0 looked up at its
+  // first issue, that of RE 1 a cycle later, and each held from its stage on
+  assign ramp_load = push && push_pass2 && opens;
+  assign ramp_first = issue_now && info_q.pass2 && (antenna_q == first_antenna_q);
+  assign ramp_second = fir_go && product_valid_q && (product_antenna_q == first_antenna_q);
+  assign ramp_capture = fir_go && tree_valid_q[0] && (tree_antenna_q[0] == first_antenna_q);
+
+  ckd_fint_ramp #(
+      .Cfg        (Cfg),
+      .ColumnWidth(ColumnWidth)
+  ) u_ramp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .type2_i        (type2_q),
+      .delta_i        (delta_q),
+      .layer_en_i     (layer_en_q),
+      .first_antenna_i(first_antenna_q),
+      .last_antenna_i (last_antenna_q),
+      .slope_i        (slope),
+      .go_i           (fir_go),
+      .load_i         (ramp_load),
+      .first_column_i (info_next.first_column),
+      .first_i        (ramp_first),
+      .second_i       (ramp_second),
+      .capture_i      (ramp_capture),
+      .valid_i        (out_valid),
+      .antenna_i      (out_antenna),
+      .column_i       (out_info.column),
+      .filtered_i     (filtered_q),
+      .write_o        (column_write),
+      .column_o       (column_written),
+      .slice_o        (column_slice),
+      .done_o         (column_done),
+      .idle_o         (ramp_idle)
+  );
+
   // residuals
   logic resid_idle;
 
@@ -641,14 +741,13 @@ module ckd_fint
       .position_base_i  (position_base_q),
       .layer_en_i       (layer_en_q),
       .antenna_en_i     (antenna_en_q),
-      .slope_i          (slope),
       .resid_valid_i    (resid_valid_i),
       .resid_ready_o    (resid_ready_o),
       .resid_i          (resid_i),
       .column_write_i   (column_write),
-      .column_slot_i    (out_info.column[SlotWidth-1:0]),
+      .column_slot_i    (column_written[SlotWidth-1:0]),
       .column_slice_i   (column_slice),
-      .column_done_i    (fir_go && out_valid && out_last_antenna),
+      .column_done_i    (column_done),
       .floor_o          (floor),
       .pass_done_o      (pass_done),
       .resid_est_valid_o(resid_est_valid_o),
@@ -658,7 +757,7 @@ module ckd_fint
   );
 
   assign idle_o = !ls_head_valid && !issuing_q && (zero_left_q == '0) && !product_valid_q
-      && !(|tree_valid_q) && !chan_valid_q && slope_idle && resid_idle;
+      && !(|tree_valid_q) && ramp_idle && !chan_valid_q && slope_idle && resid_idle;
 
 `ifndef SYNTHESIS
   chan_held :
@@ -686,8 +785,9 @@ module ckd_fint
 
   store_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |column_write |-> {1'b0, out_info.column} < {1'b0, floor} + (ColumnWidth + 1)'(Slots))
-  else $error("ckd_fint: column %0d overwrites a column still needed", out_info.column);
+    |column_write |-> {1'b0, column_written}
+      < {1'b0, floor} + (ColumnWidth + 1)'(Slots))
+  else $error("ckd_fint: column %0d overwrites a column still needed", column_written);
 
   for (genvar t = 0; t < FirTaps; t++) begin : g_tap_check
     for (genvar l = 0; l < NumLayers; l++) begin : g_layer
@@ -708,6 +808,10 @@ module ckd_fint
       else $error("ckd_fint: disabled lane %0d/%0d carries a channel estimate", l, a);
     end
   end
+
+  ls_head_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ls_accept |-> !ls_head_valid)
+  else $error("ckd_fint: LS pilot accepted over a waiting one");
 
   handshake_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -30,15 +30,21 @@ module ckd_tint
   localparam int unsigned Prbs = Cfg.MaxPrbs;
   // One antenna per beat sweeps a PRB in four cycles per position, which keeps
   // up with one channel transfer per 12 cycles for up to three positions.
-  localparam int unsigned AntennasPerBeat = 1;
-  localparam int unsigned Beats = NumAntennas / AntennasPerBeat;
+  localparam int unsigned Beats = NumAntennas;
   localparam int unsigned BeatWidth = (Beats > 1) ? $clog2(Beats) : 1;
+  // antennas kept from one read, and the groups of them in a PRB
+  localparam int unsigned Held = (NumAntennas % 2 == 0) ? 2 : 1;
+  localparam int unsigned Groups = NumAntennas / Held;
+  localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned ChanWords = Prbs * MaxPositions;
   localparam int unsigned ChanAddrWidth = $clog2(ChanWords);
   localparam int unsigned ChanBits = NumLayers * NumAntennas * $bits(cplx16_t);
-  localparam int unsigned CfoAddrWidth = $clog2(Prbs);
+  // a RAM has at least two words, so a one-PRB build keeps a spare CFO word
+  localparam int unsigned CfoWords = (Prbs > 1) ? Prbs : 2;
+  localparam int unsigned CfoAddrWidth = $clog2(CfoWords);
   localparam int unsigned CfoBits = NumLayers * $bits(phase16_t);
   localparam int unsigned TermWidth = 33;
+  localparam int unsigned GaussWidth = 34;
   localparam int unsigned CorrWidth = 38;
   localparam int unsigned SquareWidth = 31;
   localparam int unsigned PowerWidth = 32;
@@ -46,6 +52,7 @@ module ckd_tint
   localparam int unsigned CfoSumWidth = 32;
   // stages between the sweep counters and the accumulators
   localparam int unsigned SweepStages = 4;
+  localparam int unsigned FinishWaitWidth = $clog2(NumLayers + 1);
 
   typedef enum logic [1:0] {
     TintIdle    = 2'd0,
@@ -61,6 +68,7 @@ module ckd_tint
     logic valid;
     logic [BeatWidth-1:0] beat;
     logic load;
+    logic slot;
     logic corr;
     logic start;
     logic finish;
@@ -110,9 +118,12 @@ module ckd_tint
   position_t position_q;
   slope_t slope_q;
   logic sweep_read;
+  logic rsp_valid_q;
 
   // the sweep reads the RAM on its own cycles, so the stream waits for them
-  assign chan_ready_o = out_of_reset_q && (state_q != TintDrain) && !sweep_read;
+  // The response is read straight from the RAM outputs and the job's sums, so
+  // the next job's first transfer waits until the response is taken.
+  assign chan_ready_o = out_of_reset_q && (state_q != TintDrain) && !rsp_valid_q && !sweep_read;
   assign chan_accept = chan_valid_i && chan_ready_o;
   assign job_start = chan_accept && ((state_q == TintIdle) || (state_q == TintServe));
   assign est_done = chan_accept && chan_i.last_of_est;
@@ -128,29 +139,40 @@ module ckd_tint
   end
 
   // sweep counters, a PRB is swept once its last position is stored
+  // Every other beat reads one position and keeps two antennas of it, group
+  // by group and position by position within a group, so the position before
+  // is the one read before.
   prb_t sweep_prb_q;
   position_t sweep_position_q;
-  logic [BeatWidth-1:0] sweep_beat_q;
+  logic [GroupWidth-1:0] sweep_group_q;
+  logic sweep_slot_q;
   logic sweep_go;
-  logic last_beat;
+  logic last_slot;
+  logic last_group;
   logic last_position;
+  logic sweep_finish;
   sweep_tag_t sweep_tag;
   sweep_tag_t [SweepStages-1:0] tag_q;
   logic write_done;
+  logic [FinishWaitWidth-1:0] finish_wait_q;
 
+  // the CFO stage takes one layer per cycle, so PRBs finish NumLayers cycles apart
   assign sweep_go = ((state_q == TintCollect) || (state_q == TintDrain))
-      && (sweep_prb_q < ready_prbs_q);
-  assign last_beat = (sweep_beat_q == BeatWidth'(Beats - 1));
+      && (sweep_prb_q < ready_prbs_q) && !(sweep_finish && (finish_wait_q != '0));
+  assign last_slot = (sweep_slot_q == 1'(Held - 1));
+  assign last_group = (sweep_group_q == GroupWidth'(Groups - 1));
   assign last_position = (sweep_position_q == last_position_q);
-  assign sweep_read = sweep_go && (sweep_beat_q == '0);
+  assign sweep_finish = last_group && last_position && last_slot;
+  assign sweep_read = sweep_go && !sweep_slot_q;
 
   always_comb begin
-    sweep_tag.valid  = sweep_go;
-    sweep_tag.beat   = sweep_beat_q;
-    sweep_tag.load   = sweep_beat_q == '0;
-    sweep_tag.corr   = sweep_position_q != '0;
-    sweep_tag.start  = (sweep_position_q == position_t'(1)) && (sweep_beat_q == '0);
-    sweep_tag.finish = last_position && last_beat;
+    sweep_tag.valid = sweep_go;
+    sweep_tag.beat = BeatWidth'(sweep_group_q * Held) + BeatWidth'(sweep_slot_q);
+    sweep_tag.load = !sweep_slot_q;
+    sweep_tag.slot = sweep_slot_q;
+    sweep_tag.corr = sweep_position_q != '0;
+    sweep_tag.start  = (sweep_position_q == position_t'(1)) && (sweep_group_q == '0) && !sweep_slot_q;
+    sweep_tag.finish = sweep_finish;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -160,19 +182,28 @@ module ckd_tint
       ready_prbs_q     <= '0;
       sweep_prb_q      <= '0;
       sweep_position_q <= '0;
-      sweep_beat_q     <= '0;
+      sweep_group_q    <= '0;
+      sweep_slot_q     <= 1'b0;
       tag_q            <= '0;
+      finish_wait_q    <= '0;
     end else if (flush_i) begin
       state_q          <= TintIdle;
       out_of_reset_q   <= 1'b1;
       ready_prbs_q     <= '0;
       sweep_prb_q      <= '0;
       sweep_position_q <= '0;
-      sweep_beat_q     <= '0;
+      sweep_group_q    <= '0;
+      sweep_slot_q     <= 1'b0;
       tag_q            <= '0;
+      finish_wait_q    <= '0;
     end else begin
       out_of_reset_q <= 1'b1;
       tag_q          <= {tag_q[SweepStages-2:0], sweep_tag};
+      if (sweep_go && sweep_finish) begin
+        finish_wait_q <= FinishWaitWidth'(NumLayers - 1);
+      end else if (finish_wait_q != '0) begin
+        finish_wait_q <= finish_wait_q - 1'b1;
+      end
 
       case (state_q)
         TintCollect: begin
@@ -196,17 +227,21 @@ module ckd_tint
         ready_prbs_q     <= last_position_in ? prb_t'(1) : '0;
         sweep_prb_q      <= '0;
         sweep_position_q <= '0;
-        sweep_beat_q     <= '0;
+        sweep_group_q    <= '0;
+        sweep_slot_q     <= 1'b0;
       end else begin
         if (chan_accept && last_position_in) begin
           ready_prbs_q <= ready_prbs_q + 1'b1;
         end
         if (sweep_go) begin
-          sweep_beat_q <= last_beat ? '0 : sweep_beat_q + 1'b1;
-          if (last_beat) begin
+          sweep_slot_q <= !last_slot;
+          if (last_slot) begin
             sweep_position_q <= last_position ? '0 : sweep_position_q + 1'b1;
             if (last_position) begin
-              sweep_prb_q <= sweep_prb_q + 1'b1;
+              sweep_group_q <= last_group ? '0 : sweep_group_q + 1'b1;
+              if (last_group) begin
+                sweep_prb_q <= sweep_prb_q + 1'b1;
+              end
             end
           end
         end
@@ -216,13 +251,11 @@ module ckd_tint
 
   // service requests
   logic serve_read;
-  logic serve_busy_q;
-  logic rsp_valid_q;
   logic first_q;
 
   // a channel transfer in service starts the next job and wins the RAM
   assign chan_req_ready_o = out_of_reset_q && (state_q == TintServe) && !chan_valid_i
-      && !serve_busy_q && !rsp_valid_q;
+      && !rsp_valid_q;
   assign serve_read = chan_req_valid_i && chan_req_ready_o;
 
   // channel RAM
@@ -263,17 +296,17 @@ module ckd_tint
       .rdata_o(chan_ram_rdata)
   );
 
-  // words of the current and previous position
-  chan_word_t word_q;
-  chan_word_t previous_q;
+  // two antennas of the current and the previous position
+  cplx16_t [NumLayers-1:0][Held-1:0] current_q;
+  cplx16_t [NumLayers-1:0][Held-1:0] previous_q;
 
   always_ff @(posedge clk_i) begin
     if (tag_q[0].valid && tag_q[0].load) begin
       for (int unsigned l = 0; l < NumLayers; l++) begin
-        for (int unsigned a = 0; a < NumAntennas; a++) begin
-          if (lane_en_q[l][a]) begin
-            word_q[l][a]     <= chan_ram_rdata[l][a];
-            previous_q[l][a] <= word_q[l][a];
+        for (int unsigned h = 0; h < Held; h++) begin
+          if (lane_en_q[l][tag_q[0].beat+BeatWidth'(h)]) begin
+            current_q[l][h]  <= chan_ram_rdata[l][tag_q[0].beat+BeatWidth'(h)];
+            previous_q[l][h] <= current_q[l][h];
           end
         end
       end
@@ -281,90 +314,95 @@ module ckd_tint
   end
 
   // products of one beat
-  logic [NumLayers-1:0][AntennasPerBeat-1:0] beat_lane_en;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][2*TermWidth-1:0] corr_term;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][SquareWidth-1:0] square_re_q;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][SquareWidth-1:0] square_im_q;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][PowerWidth-1:0] power_q;
+  logic [NumLayers-1:0] beat_lane_en;
+  logic [NumLayers-1:0][2*TermWidth-1:0] corr_term;
+  logic [NumLayers-1:0][SquareWidth-1:0] square_re_q;
+  logic [NumLayers-1:0][SquareWidth-1:0] square_im_q;
+  logic [NumLayers-1:0][PowerWidth-1:0] power_q;
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_layer
-    for (genvar j = 0; j < AntennasPerBeat; j++) begin : g_antenna
-      logic lane_en;
-      logic sum_lane_en;
-      logic corr_en;
-      logic power_en;
-      cplx16_t current;
-      cplx16_t previous;
+    logic lane_en;
+    logic sum_lane_en;
+    logic corr_en;
+    logic power_en;
+    cplx16_t current;
+    cplx16_t previous;
 
-      assign lane_en = lane_en_q[l][tag_q[1].beat*AntennasPerBeat+j];
-      assign sum_lane_en = lane_en_q[l][tag_q[2].beat*AntennasPerBeat+j];
-      assign corr_en = tag_q[1].valid && tag_q[1].corr && lane_en;
-      assign power_en = tag_q[1].valid && lane_en;
-      assign current = word_q[l][tag_q[1].beat*AntennasPerBeat+j];
-      assign previous = previous_q[l][tag_q[1].beat*AntennasPerBeat+j];
-      assign beat_lane_en[l][j] = lane_en_q[l][tag_q[3].beat*AntennasPerBeat+j];
+    assign lane_en = lane_en_q[l][tag_q[1].beat];
+    assign sum_lane_en = lane_en_q[l][tag_q[2].beat];
+    assign corr_en = tag_q[1].valid && tag_q[1].corr && lane_en;
+    assign power_en = tag_q[1].valid && lane_en;
+    assign current = current_q[l][tag_q[1].slot];
+    assign previous = previous_q[l][tag_q[1].slot];
+    assign beat_lane_en[l] = lane_en_q[l][tag_q[3].beat];
 
-      // correlation with the previous position, conjugate product
-      logic signed [2*16-1:0] product_rr_q;
-      logic signed [2*16-1:0] product_ii_q;
-      logic signed [2*16-1:0] product_ir_q;
-      logic signed [2*16-1:0] product_ri_q;
-      logic signed [TermWidth-1:0] term_re_q;
-      logic signed [TermWidth-1:0] term_im_q;
+    // correlation with the previous position, conjugate product from three
+    // real products: re = c(a + b) - b(c - d), im = c(a + b) - a(c + d)
+    // The 17-bit sums are formed in the multiply stage, which leaves time for
+    // them, to avoid a register stage of sums per layer.
+    logic signed [16:0] sum_ab;
+    logic signed [16:0] sum_cd;
+    logic signed [16:0] difference_cd;
+    logic signed [GaussWidth-1:0] product_c_q;
+    logic signed [GaussWidth-1:0] product_a_q;
+    logic signed [GaussWidth-1:0] product_b_q;
+    logic signed [TermWidth-1:0] term_re_q;
+    logic signed [TermWidth-1:0] term_im_q;
 
-      always_ff @(posedge clk_i) begin
-        if (corr_en) begin
-          product_rr_q <= current.i * previous.i;
-          product_ii_q <= current.q * previous.q;
-          product_ir_q <= current.q * previous.i;
-          product_ri_q <= current.i * previous.q;
-        end
+    assign sum_ab = 17'(current.i) + 17'(current.q);
+    assign sum_cd = 17'(previous.i) + 17'(previous.q);
+    assign difference_cd = 17'(previous.i) - 17'(previous.q);
+
+    always_ff @(posedge clk_i) begin
+      if (corr_en) begin
+        product_c_q <= GaussWidth'(previous.i) * GaussWidth'(sum_ab);
+        product_a_q <= GaussWidth'(current.i) * GaussWidth'(sum_cd);
+        product_b_q <= GaussWidth'(current.q) * GaussWidth'(difference_cd);
       end
+    end
 
-      always_ff @(posedge clk_i) begin
-        if (tag_q[2].valid && tag_q[2].corr && sum_lane_en) begin
-          term_re_q <= TermWidth'(product_rr_q) + TermWidth'(product_ii_q);
-          term_im_q <= TermWidth'(product_ir_q) - TermWidth'(product_ri_q);
-        end
+    always_ff @(posedge clk_i) begin
+      if (tag_q[2].valid && tag_q[2].corr && sum_lane_en) begin
+        term_re_q <= TermWidth'(product_c_q - product_b_q);
+        term_im_q <= TermWidth'(product_c_q - product_a_q);
       end
+    end
 
-      assign corr_term[l][j] = {term_im_q, term_re_q};
+    assign corr_term[l] = {term_im_q, term_re_q};
 
-      // power
-      always_ff @(posedge clk_i) begin
-        if (power_en) begin
-          square_re_q[l][j] <= SquareWidth'(current.i * current.i);
-          square_im_q[l][j] <= SquareWidth'(current.q * current.q);
-        end
+    // power
+    always_ff @(posedge clk_i) begin
+      if (power_en) begin
+        square_re_q[l] <= SquareWidth'(current.i * current.i);
+        square_im_q[l] <= SquareWidth'(current.q * current.q);
       end
+    end
 
-      always_ff @(posedge clk_i) begin
-        if (tag_q[2].valid && sum_lane_en) begin
-          power_q[l][j] <= PowerWidth'(square_re_q[l][j]) + PowerWidth'(square_im_q[l][j]);
-        end
+    always_ff @(posedge clk_i) begin
+      if (tag_q[2].valid && sum_lane_en) begin
+        power_q[l] <= PowerWidth'(square_re_q[l]) + PowerWidth'(square_im_q[l]);
       end
     end
   end
 
   // accumulators, disabled lanes forced to zero
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][2*TermWidth-1:0] corr_masked;
-  logic [NumLayers-1:0][AntennasPerBeat-1:0][PowerWidth-1:0] power_masked;
+  logic [NumLayers-1:0][2*TermWidth-1:0] corr_masked;
+  logic [NumLayers-1:0][PowerWidth-1:0] power_masked;
   corr_t [NumLayers-1:0] corr_acc_q;
   corr_t [NumLayers-1:0] corr_next;
   logic [NumLayers-1:0][RsrpWidth-1:0] rsrp_q;
   logic finish_valid_q;
-  corr_t [NumLayers-1:0] finish_corr_q;
+  logic finish_corr_q;
+  corr_t [NumLayers-1:0] finish_corr;
 
   always_comb begin
     for (int unsigned l = 0; l < NumLayers; l++) begin
+      corr_masked[l] = beat_lane_en[l] ? corr_term[l] : '0;
+      power_masked[l] = beat_lane_en[l] ? power_q[l] : '0;
       corr_next[l] = tag_q[3].start ? '0 : corr_acc_q[l];
-      for (int unsigned j = 0; j < AntennasPerBeat; j++) begin
-        corr_masked[l][j] = beat_lane_en[l][j] ? corr_term[l][j] : '0;
-        power_masked[l][j] = beat_lane_en[l][j] ? power_q[l][j] : '0;
-        corr_next[l].re = corr_next[l].re + CorrWidth'($signed(corr_masked[l][j][TermWidth-1:0]));
-        corr_next[l].im = corr_next[l].im +
-            CorrWidth'($signed(corr_masked[l][j][2*TermWidth-1:TermWidth]));
-      end
+      corr_next[l].re = corr_next[l].re + CorrWidth'($signed(corr_masked[l][TermWidth-1:0]));
+      corr_next[l].im = corr_next[l].im +
+          CorrWidth'($signed(corr_masked[l][2*TermWidth-1:TermWidth]));
     end
   end
 
@@ -382,10 +420,7 @@ module ckd_tint
 
   always_comb begin
     for (int unsigned l = 0; l < NumLayers; l++) begin
-      rsrp_next[l] = rsrp_q[l];
-      for (int unsigned j = 0; j < AntennasPerBeat; j++) begin
-        rsrp_next[l] = rsrp_next[l] + RsrpWidth'(power_masked[l][j]);
-      end
+      rsrp_next[l] = rsrp_q[l] + RsrpWidth'(power_masked[l]);
     end
   end
 
@@ -402,9 +437,13 @@ module ckd_tint
       corr_acc_q <= corr_next;
     end
     if (tag_q[3].valid && tag_q[3].finish) begin
-      finish_corr_q <= tag_q[3].corr ? corr_next : '0;
+      finish_corr_q <= tag_q[3].corr;
     end
   end
+
+  // The accumulator holds a finished PRB's sum until the next PRB's first
+  // correlation, at least two beats later, which the CFO stage reads it before.
+  assign finish_corr = finish_corr_q ? corr_acc_q : '0;
 
   // cfo per PRB and layer
   logic cfo_valid;
@@ -420,7 +459,7 @@ module ckd_tint
       .rst_ni    (rst_ni),
       .flush_i   (flush_i),
       .valid_i   (finish_valid_q),
-      .corr_i    (finish_corr_q),
+      .corr_i    (finish_corr),
       .layer_en_i(layer_en_q),
       .scale_i   (cfo_scale_q),
       .valid_o   (cfo_valid),
@@ -458,7 +497,7 @@ module ckd_tint
   assign cfo_ram_addr = cfo_valid ? cfo_prb_q : CfoAddrWidth'(chan_req_i.prb);
 
   ckd_ram_sp #(
-      .Words(Prbs),
+      .Words(CfoWords),
       .Width(CfoBits)
   ) u_cfo_ram (
       .clk_i  (clk_i),
@@ -470,22 +509,15 @@ module ckd_tint
   );
 
   // response
-  chan_rsp_t rsp_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      serve_busy_q <= 1'b0;
-      rsp_valid_q  <= 1'b0;
+      rsp_valid_q <= 1'b0;
     end else if (flush_i) begin
-      serve_busy_q <= 1'b0;
-      rsp_valid_q  <= 1'b0;
-    end else begin
-      serve_busy_q <= serve_read;
-      if (serve_busy_q) begin
-        rsp_valid_q <= 1'b1;
-      end else if (chan_rsp_ready_i) begin
-        rsp_valid_q <= 1'b0;
-      end
+      rsp_valid_q <= 1'b0;
+    end else if (serve_read) begin
+      rsp_valid_q <= 1'b1;
+    end else if (chan_rsp_ready_i) begin
+      rsp_valid_q <= 1'b0;
     end
   end
 
@@ -495,27 +527,27 @@ module ckd_tint
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (serve_busy_q) begin
-      rsp_q <= '0;
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        for (int unsigned a = 0; a < NumAntennas; a++) begin
-          rsp_q.h[l][a] <= lane_en_q[l][a] ? chan_ram_rdata[l][a] : '0;
+  always_comb begin
+    chan_rsp_o = '0;
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      for (int unsigned a = 0; a < NumAntennas; a++) begin
+        if (lane_en_q[l][a]) begin
+          chan_rsp_o.h[l][a] = chan_ram_rdata[l][a];
         end
-        rsp_q.cfo[l] <= layer_en_q[l] ? cfo_ram_rdata[l] : '0;
-        rsp_q.slope.slope[l] <= layer_en_q[l] ? slope_q.slope[l] : '0;
-        rsp_q.sums.rsrp[l] <= rsrp_q[l];
-        rsp_q.sums.cfo[l] <= cfo_sum_q[l];
       end
-      rsp_q.first <= first_q;
+      if (layer_en_q[l]) begin
+        chan_rsp_o.cfo[l] = cfo_ram_rdata[l];
+        chan_rsp_o.slope.slope[l] = slope_q.slope[l];
+      end
+      chan_rsp_o.sums.rsrp[l] = rsrp_q[l];
+      chan_rsp_o.sums.cfo[l]  = cfo_sum_q[l];
     end
+    chan_rsp_o.first = first_q;
   end
 
   assign chan_rsp_valid_o = rsp_valid_q;
-  assign chan_rsp_o = rsp_q;
 
-  assign idle_o = ((state_q == TintIdle) || (state_q == TintServe)) && !serve_busy_q
-      && !rsp_valid_q;
+  assign idle_o = ((state_q == TintIdle) || (state_q == TintServe)) && !rsp_valid_q;
 
 `ifndef SYNTHESIS
   response_held :
@@ -557,13 +589,10 @@ module ckd_tint
   else $error("ckd_tint: CFO RAM written during service");
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_lane_check
-    for (genvar j = 0; j < AntennasPerBeat; j++) begin : g_antenna
-      disabled_lane_zero :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        tag_q[3].valid && !beat_lane_en[l][j]
-          |-> corr_masked[l][j] == '0 && power_masked[l][j] == '0)
-      else $error("ckd_tint: disabled lane %0d/%0d contributes a value", l, j);
-    end
+    disabled_lane_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_q[3].valid && !beat_lane_en[l] |-> corr_masked[l] == '0 && power_masked[l] == '0)
+    else $error("ckd_tint: disabled lane of layer %0d contributes a value", l);
     for (genvar a = 0; a < NumAntennas; a++) begin : g_response
       disabled_response_zero :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -577,10 +606,6 @@ module ckd_tint
       {chan_valid_i, chan_req_valid_i, chan_rsp_ready_i}
   ))
   else $error("ckd_tint: handshake input is unknown");
-
-  beats_divide_antennas :
-  assert property (@(posedge clk_i) Beats * AntennasPerBeat == NumAntennas)
-  else $error("ckd_tint: antennas are not a multiple of the beat width");
 `endif
 
 endmodule
