@@ -35,11 +35,13 @@ Flow settings
        are Booth encoded, abc's area script for the cell mapping
        (``ABC_AREA = 1``) and an empty adder map.
    * - Hierarchy
-     - In a ``ckd_top`` run every unit, and every stage module of a unit's
-       own (``ckd_wgt_subst`` in ``u_wgt``, for example), is kept as a module
-       through flattening, so abc maps one of them at a time. Flat mapping of
-       the whole top does not fit in the machine's memory. Leaf modules are flattened into their parents. A unit run is
-       flattened whole.
+     - ``ckd_top`` is synthesized bottom-up. Each unit is a flat design of
+       its own, and the top's own logic (reset synchronizer, clock gates,
+       stream wiring) is mapped with the units as black boxes. The netlists
+       are joined into one ``ckd_top`` and timed whole. Within a unit, each
+       stage module of the unit's own (``ckd_wgt_subst`` in ``u_subst``, for
+       example) is kept as a module, so abc maps one stage at a time. Leaf
+       modules are flattened into their parents.
    * - Constant tables
      - A canonicalize hook (``bmuxmap``) turns constant tables such as the
        quarter-wave sine table into multiplexers. Otherwise yosys infers them
@@ -92,23 +94,35 @@ Running
 -------
 
 ``make synth`` synthesizes ``ckd_top``. ``SYNTH_TOPS`` names other tops, and
-a unit is synthesized alone with the same settings and constraints (for
-example ``make synth SYNTH_TOPS="ckd_dma ckd_wgt"``). A unit run also reads
-the unit's own ``rtl/<unit>_*.sv`` files that ``rtl/ckd_top.f`` does not list
-yet. At most four cores are used (``SYNTH_CORES``).
+a unit or a stage module is synthesized alone with the same settings and
+constraints (for example ``make synth SYNTH_TOPS="ckd_dma ckd_wgt"``). A unit
+run also reads the unit's own ``rtl/<unit>_*.sv`` files that
+``rtl/ckd_top.f`` does not list yet. Each yosys run uses at most
+``SYNTH_CORES`` cores (four by default).
 
-For each top the target runs the flow's synthesis step, then the flow's
-OpenROAD with a report script that it writes to ``build/synth/scripts/``. The
-report is ``build/synth/reports/asap7/<top>/base/synth_timing_wc.rpt``. It
-contains the cell count, area, register count and macros, the worst setup
-and hold slack, the worst register-to-register path, the worst setup path
-into each first-level instance with its start, end, slack and depth, a table
-of cells, area, registers, macros and macro bits per first-level instance
-(per unit in a ``ckd_top`` run) with the totals against the size budget, the
-macros by instance, the 20 worst setup endpoints, and the three worst setup
-and hold paths in full. The target fails
-if synthesis fails, if the report script fails or if the report lacks its
-last line. The yosys cell statistics are in ``synth_stat.txt`` next to it.
+For ``ckd_top`` the target first makes the netlist of every unit and of the
+top's own logic, up to ``SYNTH_JOBS`` at a time (three by default), and makes
+a netlist again only when one of its sources has changed (the unit's own
+files, ``ckd_pkg``, the leaf library or ``syn/config.mk``). The units take
+the same parameters alone as in ``ckd_top``, the configuration and the bus
+types, so each unit netlist is the one that the top instantiates. The flow
+then reads the joined netlists as the synthesized ``ckd_top``. A single yosys
+run over the whole top spent more than an hour before abc and was stopped by
+the kernel for lack of memory, which is why the top is built this way. No
+optimization crosses a unit boundary.
+
+For each top the target then runs the flow's OpenROAD with a report script
+that it writes to ``build/synth/scripts/``. The report is
+``build/synth/reports/asap7/<top>/base/synth_timing_wc.rpt``. It contains
+the cell count, area, register count and macros, the worst setup and hold
+slack, the worst register-to-register path, the worst setup path into each
+first-level instance with its start, end, slack and depth, a table of cells,
+area, registers, macros and macro bits per first-level instance (per unit in
+a ``ckd_top`` run, per stage in a unit run) with the totals against the size
+budget, the macros by instance, the 20 worst setup endpoints, and the three
+worst setup and hold paths in full. The target fails if a synthesis fails, if
+the report script fails or if the report lacks its last line. The yosys cell
+statistics of a unit are in ``synth_stat.txt`` next to its report.
 
 Results
 -------
