@@ -119,8 +119,10 @@ module ckd_tdec
   logic advance;
   sample_count_t in_count_q;
   sample_count_t out_count_q;
-  report_sums_t sums_q;
-  slope_t slope_q;
+  logic [47:0] rsrp_sum_q;
+  logic [31:0] cfo_sum_q;
+  logic [39:0] sinr_sum_q;
+  phase24_t slope_q;
 
   assign input_ready = plan_ready && !ending_q && entry_ready && sink_ready;
   assign accept = input_valid && input_ready;
@@ -195,8 +197,10 @@ module ckd_tdec
 
   always_ff @(posedge clk_i) begin
     if (eq_valid_i && eq_ready_o && eq_i.last_of_job) begin
-      sums_q  <= eq_i.sums;
-      slope_q <= eq_i.slope;
+      rsrp_sum_q <= eq_i.sums.rsrp[0];
+      cfo_sum_q  <= eq_i.sums.cfo[0];
+      sinr_sum_q <= eq_i.sums.sinr[0];
+      slope_q    <= eq_i.slope.slope[0];
     end
   end
 
@@ -316,8 +320,10 @@ module ckd_tdec
     out_o.last_of_symbol = record.last_of_symbol;
     out_o.last_of_job = record.last_of_job;
     if (record.last_of_job) begin
-      out_o.sums  = sums_q;
-      out_o.slope = slope_q;
+      out_o.sums.rsrp[0] = rsrp_sum_q;
+      out_o.sums.cfo[0] = cfo_sum_q;
+      out_o.sums.sinr[0] = sinr_sum_q;
+      out_o.slope.slope[0] = slope_q;
     end
   end
 

@@ -17,7 +17,8 @@ module ckd_tdec_bfly
   // and share the output sums: radix 3 sets base = t, k1 = z and the rest to
   // zero, so its y1 and y2 are the radix-5 y1 and y4. The radix-5 products are
   // rearranged exactly: C1 + C2 is -2^15, so both cosine sums come from one
-  // product of a1 - a2, and the sine sums take three products.
+  // product of a1 - a2, and the sine sums take three products. Every rounding
+  // constant is added once, into a term that all the outputs of its shift share.
   localparam int unsigned PairWidth = SampleWidth + 1;
   localparam int unsigned QuadWidth = SampleWidth + 2;
   localparam int unsigned BaseWidth = 36;
@@ -56,18 +57,18 @@ module ckd_tdec_bfly
       b1 = pair_t'(x1) - pair_t'(x4);
       b2 = pair_t'(x2) - pair_t'(x3);
       b_sum = quad_t'(x1) - quad_t'(x4) + quad_t'(x2) - quad_t'(x3);
-      product.y0 = (QuadWidth + 1)'(x0) + (QuadWidth + 1)'(a_sum);
-      product.base = (BaseWidth'(x0) <<< 16) - (BaseWidth'(a_sum) <<< 14);
-      product.cosine = CosineWidth'(a_diff * CosHalfDiff);
-      product.k1 = SineWidth'(b_sum * Sin1);
-      product.k2 = SineWidth'(b1 * SinSum);
-      product.k3 = SineWidth'(b2 * SinDiff);
+      product.y0 = (QuadWidth + 1)'(x0) + (QuadWidth + 1)'(a_sum) + (QuadWidth + 1)'(1);
+      product.base = ((BaseWidth'(x0) + BaseWidth'(1)) <<< 16) - (BaseWidth'(a_sum) <<< 14);
+      product.cosine = CosineWidth'(times_constant(22'(a_diff), CosHalfDiff));
+      product.k1 = SineWidth'(times_constant(22'(b_sum), Sin1));
+      product.k2 = SineWidth'(times_constant(22'(b1), SinSum));
+      product.k3 = SineWidth'(times_constant(22'(b2), SinDiff));
     end else if (HasThree) begin
       sum = pair_t'(x1) + pair_t'(x2);
       diff = pair_t'(x1) - pair_t'(x2);
-      product.y0 = (QuadWidth + 1)'(x0) + (QuadWidth + 1)'(sum);
-      product.base = (BaseWidth'(x0) <<< 16) - (BaseWidth'(sum) <<< 15);
-      product.k1 = SineWidth'(diff * Sqrt3Half);
+      product.y0 = (QuadWidth + 1)'(x0) + (QuadWidth + 1)'(sum) + (QuadWidth + 1)'(1);
+      product.base = ((BaseWidth'(x0) + BaseWidth'(1)) <<< 16) - (BaseWidth'(sum) <<< 15);
+      product.k1 = SineWidth'(times_constant(22'(diff), Sqrt3Half));
     end
     return product;
   endfunction
@@ -99,16 +100,16 @@ module ckd_tdec_bfly
   assign i2i = wide_t'(imag_q.k2) - wide_t'(imag_q.k1);
 
   always_comb begin
-    odd_y[0].i = round_sat(wide_t'(real_q.y0), 1);
-    odd_y[0].q = round_sat(wide_t'(imag_q.y0), 1);
-    odd_y[1].i = round_sat(u1r - i1i, 17);
-    odd_y[1].q = round_sat(u1i + i1r, 17);
-    odd_y[2].i = round_sat(u2r - i2i, 17);
-    odd_y[2].q = round_sat(u2i + i2r, 17);
-    odd_y[3].i = round_sat(u2r + i2i, 17);
-    odd_y[3].q = round_sat(u2i - i2r, 17);
-    odd_y[4].i = round_sat(u1r + i1i, 17);
-    odd_y[4].q = round_sat(u1i - i1r, 17);
+    odd_y[0].i = shift_sat(wide_t'(real_q.y0), 1);
+    odd_y[0].q = shift_sat(wide_t'(imag_q.y0), 1);
+    odd_y[1].i = shift_sat(u1r - i1i, 17);
+    odd_y[1].q = shift_sat(u1i + i1r, 17);
+    odd_y[2].i = shift_sat(u2r - i2i, 17);
+    odd_y[2].q = shift_sat(u2i + i2r, 17);
+    odd_y[3].i = shift_sat(u2r + i2i, 17);
+    odd_y[3].q = shift_sat(u2i - i2r, 17);
+    odd_y[4].i = shift_sat(u1r + i1i, 17);
+    odd_y[4].q = shift_sat(u1i - i1r, 17);
   end
 
   // radix 4, and radix 2 as a radix 4 with x2 = x3 = 0
@@ -125,24 +126,24 @@ module ckd_tdec_bfly
     even_x[3] = (radix_i == radix_t'(2)) ? '0 : x_i[3];
   end
 
-  assign ar = sum_t'(even_x[0].i) + sum_t'(even_x[2].i);
-  assign ai = sum_t'(even_x[0].q) + sum_t'(even_x[2].q);
-  assign br = sum_t'(even_x[0].i) - sum_t'(even_x[2].i);
-  assign bi = sum_t'(even_x[0].q) - sum_t'(even_x[2].q);
+  assign ar = sum_t'(even_x[0].i) + sum_t'(even_x[2].i) + sum_t'(1);
+  assign ai = sum_t'(even_x[0].q) + sum_t'(even_x[2].q) + sum_t'(1);
+  assign br = sum_t'(even_x[0].i) - sum_t'(even_x[2].i) + sum_t'(1);
+  assign bi = sum_t'(even_x[0].q) - sum_t'(even_x[2].q) + sum_t'(1);
   assign cr = sum_t'(even_x[1].i) + sum_t'(even_x[3].i);
   assign ci = sum_t'(even_x[1].q) + sum_t'(even_x[3].q);
   assign er = sum_t'(even_x[1].i) - sum_t'(even_x[3].i);
   assign ei = sum_t'(even_x[1].q) - sum_t'(even_x[3].q);
 
   always_comb begin
-    even_y[0].i = round_sat(wide_t'(ar) + wide_t'(cr), 1);
-    even_y[0].q = round_sat(wide_t'(ai) + wide_t'(ci), 1);
-    even_y[1].i = round_sat(wide_t'(br) - wide_t'(ei), 1);
-    even_y[1].q = round_sat(wide_t'(bi) + wide_t'(er), 1);
-    even_y[2].i = round_sat(wide_t'(ar) - wide_t'(cr), 1);
-    even_y[2].q = round_sat(wide_t'(ai) - wide_t'(ci), 1);
-    even_y[3].i = round_sat(wide_t'(br) + wide_t'(ei), 1);
-    even_y[3].q = round_sat(wide_t'(bi) - wide_t'(er), 1);
+    even_y[0].i = shift_sat(wide_t'(ar) + wide_t'(cr), 1);
+    even_y[0].q = shift_sat(wide_t'(ai) + wide_t'(ci), 1);
+    even_y[1].i = shift_sat(wide_t'(br) - wide_t'(ei), 1);
+    even_y[1].q = shift_sat(wide_t'(bi) + wide_t'(er), 1);
+    even_y[2].i = shift_sat(wide_t'(ar) - wide_t'(cr), 1);
+    even_y[2].q = shift_sat(wide_t'(ai) - wide_t'(ci), 1);
+    even_y[3].i = shift_sat(wide_t'(br) + wide_t'(ei), 1);
+    even_y[3].q = shift_sat(wide_t'(bi) - wide_t'(er), 1);
   end
 
   // outputs in order y0 to y(R-1)

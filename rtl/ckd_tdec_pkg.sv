@@ -55,6 +55,26 @@ package ckd_tdec_pkg;
   localparam logic signed [17:0] SinSum = 18'sd100849;
   localparam logic signed [17:0] SinDiff = 18'sd23807;
 
+  // value times a constant, as a sum of shifted copies in canonical signed digits
+  function automatic logic signed [39:0] times_constant(logic signed [21:0] value,
+                                                        int signed constant);
+    logic signed [39:0] product;
+    int signed rest;
+    product = '0;
+    rest = constant;
+    for (int unsigned shift = 0; shift < 20; shift++) begin
+      if (rest[1:0] == 2'b01) begin
+        product = product + (40'(value) <<< shift);
+        rest = rest - 1;
+      end else if (rest[1:0] == 2'b11) begin
+        product = product - (40'(value) <<< shift);
+        rest = rest + 1;
+      end
+      rest = rest >>> 1;
+    end
+    return product;
+  endfunction
+
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
     logic signed [SampleWidth-1:0] i;
@@ -98,13 +118,9 @@ package ckd_tdec_pkg;
     endcase
   endfunction
 
-  // words of a bank RAM: banks over 1 kbit are whole 128-word register-file
-  // macros, so the wrapper leaves no rows in flops
+  // words of a bank RAM, every bank being a macro
   function automatic int unsigned bank_words(int unsigned depth);
-    if (depth * (2 * SampleWidth) <= 1024) begin
-      return (depth < 2) ? 2 : depth;
-    end
-    return ((depth + 127) / 128) * 128;
+    return (depth < 2) ? 2 : depth;
   endfunction
 
   // rnd(value, shift) saturated to the sample width; the bits above the sample
@@ -119,6 +135,20 @@ package ckd_tdec_pkg;
       return rounded[39] ? -18'sd131072 : 18'sd131071;
     end
     return rounded[SampleWidth-1:0];
+  endfunction
+
+  // value >>> shift saturated to the sample width, for sums that already hold
+  // the rounding constant
+  function automatic logic signed [SampleWidth-1:0] shift_sat(logic signed [39:0] value,
+                                                              int unsigned shift);
+    logic signed [39:0] shifted;
+    logic [39:SampleWidth-1] upper;
+    shifted = value >>> shift;
+    upper   = shifted[39:SampleWidth-1];
+    if (!(&upper) && (|upper)) begin
+      return shifted[39] ? -18'sd131072 : 18'sd131071;
+    end
+    return shifted[SampleWidth-1:0];
   endfunction
 
 endpackage

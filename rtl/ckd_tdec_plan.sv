@@ -42,8 +42,9 @@ module ckd_tdec_plan
     end
   end
 
-  // a new size closes the input in the cycle it arrives
-  assign ready_o = size_q.valid && (settle_q == SettleWidth'(SettleCycles)) && (prbs_q == prbs_i);
+  // The count compare is registered, so a new size closes the input one cycle after it
+  // arrives. A transfer taken in that cycle waits in the input skid buffer until the plan settles.
+  assign ready_o = size_q.valid && (settle_q == SettleWidth'(SettleCycles));
 
   // radix of each slot: the fixed 4, 4s, a 2, 3s, then 5s
   bound_t fours_q;

@@ -196,9 +196,12 @@ module ckd_tdec_stage
       write_data = (write_tag.phase == last_phase) ? butterfly_y[bank+1] : write_input;
     end
 
+    // Even the shortest banks are macros. In flops the 15- and 3-word banks of the
+    // last slots held more flip-flops than the rest of their slots.
     ckd_ram_1r1w #(
         .Words(Words),
-        .Width($bits(sample_t))
+        .Width($bits(sample_t)),
+        .FlopBits(0)
     ) u_ram (
         .clk_i    (clk_i),
         .wr_en_i  (step_on && used && write),
@@ -382,7 +385,9 @@ module ckd_tdec_stage
 
   twiddle_t twiddle;
 
-  ckd_tdec_twiddle u_twiddle (
+  ckd_tdec_twiddle #(
+      .Slot(Slot)
+  ) u_twiddle (
       .clk_i    (clk_i),
       .en_i     (step_on),
       .theta_i  (theta_now[PhaseWidth-1:PhaseWidth-TwiddleTopWidth]),

@@ -1,7 +1,9 @@
 module ckd_tdec_twiddle
   import ckd_tdec_pkg::*;
   import ckd_tdec_twiddle_pkg::*;
-(
+#(
+    parameter int unsigned Slot = 0
+) (
     input  logic                           clk_i,
     input  logic                           en_i,
     input  logic     [TwiddleTopWidth-1:0] theta_i,
@@ -11,6 +13,20 @@ module ckd_tdec_twiddle
   localparam int unsigned IndexWidth = 12;
   localparam int unsigned OctantWidth = 10;
   localparam int unsigned AddrWidth = $clog2(PairEntries);
+
+  typedef logic [2*SineWidth-1:0] pair_t;
+  typedef pair_t pair_table_t[PairEntries];
+
+  // entries that the slot never reads are left zero, so its table shrinks
+  function automatic pair_table_t slot_pairs(int unsigned slot);
+    pair_table_t pairs;
+    for (int unsigned k = 0; k < PairEntries; k++) begin
+      pairs[k] = pair_used(slot, k) ? Pair[k] : '0;
+    end
+    return pairs;
+  endfunction
+
+  localparam pair_table_t SlotPair = slot_pairs(Slot);
 
   // 4,096-step index, rounded from the top 13 phase bits
   logic [TwiddleTopWidth-1:0] theta_q;
@@ -26,7 +42,7 @@ module ckd_tdec_twiddle
   logic [1:0] quadrant_q;
   logic [1:0] quadrant_read_q;
   logic swap_read_q;
-  logic [2*SineWidth-1:0] pair_q;
+  pair_t pair_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -39,7 +55,7 @@ module ckd_tdec_twiddle
 
       quadrant_read_q <= quadrant_q;
       swap_read_q <= swap_q;
-      pair_q <= Pair[addr_q];
+      pair_q <= SlotPair[addr_q];
     end
   end
 

@@ -4,7 +4,9 @@
 The quarter-wave table and the per-size table follow the transform decoder
 section of the numerics chapter. The quarter-wave table is folded at the
 octant: entry k holds T[k] and T[1024 - k] for k = 0 to 512, so one read gives
-both the sine and the cosine of a phase.
+both the sine and the cosine of a phase. The later stage slots reach few of
+its entries over all sizes, and those entries are listed per slot so that
+each slot builds only its own part of the table.
 """
 
 import argparse
@@ -20,6 +22,12 @@ OCTANT = QUARTER // 2
 TABLE_SCALE = 1 << 16
 PHASE_BITS = 32
 MAX_PRBS = 273
+SLOTS = 6
+# a slot that reaches more of the table than this keeps all of it
+FULL_SHARE = 0.75
+NUMBERS_PER_LINE = 12
+# the line length that verible-verilog-format keeps
+LINE_LIMIT = 100
 
 
 def sine(k):
@@ -40,6 +48,33 @@ def exponents(prbs):
 def active_stages(twos, threes, fives):
     # variable radix-4, radix-2, radix-3 and radix-5 stages, and the fixed 4 and 3
     return twos // 2 + twos % 2 + threes + fives + 2
+
+
+def slot_plan(twos, threes, fives):
+    # radices of the stage slots ahead of the final radix-3 point
+    return [4] + [4] * (twos // 2) + [2] * (twos % 2) + [3] * threes + [5] * fives
+
+
+def used_entries():
+    """Octant-folded table entries that each slot reads, over every size."""
+    used = [set() for _ in range(SLOTS)]
+    for prbs in range(1, MAX_PRBS + 1):
+        counts = exponents(prbs)
+        if counts is None:
+            continue
+        points = 12 * prbs
+        step = round(2**PHASE_BITS / points)
+        stride = 1
+        for slot, radix in enumerate(slot_plan(*counts)):
+            length = points // (stride * radix)
+            increment = (stride * step) % 2**PHASE_BITS
+            for multiple in range(radix):
+                for index in range(length):
+                    phase = (multiple * index * increment) % 2**PHASE_BITS
+                    k = ((phase + (1 << 19)) >> 20) % QUARTER
+                    used[slot].add(min(k, QUARTER - k))
+            stride *= radix
+    return used
 
 
 def render():
@@ -68,6 +103,30 @@ def render():
     lines.append(f"      {values[-1]}")
     lines += [
         "  };",
+        "",
+        "  // entries that the twiddle phases of a slot reach over every size",
+        "  function automatic bit pair_used(int unsigned slot, int unsigned k);",
+        "    case (slot)",
+    ]
+    for slot, entries in enumerate(used_entries()):
+        if len(entries) > FULL_SHARE * (OCTANT + 1):
+            continue
+        numbers = sorted(entries)
+        single = f"      {slot}: return k inside {{{', '.join(str(n) for n in numbers)}}};"
+        if len(single) <= LINE_LIMIT:
+            lines.append(single)
+            continue
+        lines.append(f"      {slot}:")
+        lines.append("      return k inside {")
+        for start in range(0, len(numbers), NUMBERS_PER_LINE):
+            chunk = ", ".join(str(n) for n in numbers[start:start + NUMBERS_PER_LINE])
+            last = start + NUMBERS_PER_LINE >= len(numbers)
+            lines.append(f"        {chunk}" + ("" if last else ","))
+        lines.append("      };")
+    lines += [
+        "      default: return 1'b1;",
+        "    endcase",
+        "  endfunction",
         "",
         "  // exponents of the prb count, round(2^32 / M) and round(2^15 2^S / sqrt(M))",
         "  function automatic size_t size_of(logic [8:0] prbs);",

@@ -70,6 +70,25 @@ module tb_ckd_tdec;
     return sums;
   endfunction
 
+  // only layer 0 is passed on, the other layers read as zero
+  function automatic report_sums_t layer_zero_sums(int unsigned index);
+    report_sums_t all;
+    report_sums_t sums;
+    all = sums_of(index);
+    sums = '0;
+    sums.rsrp[0] = all.rsrp[0];
+    sums.cfo[0] = all.cfo[0];
+    sums.sinr[0] = all.sinr[0];
+    return sums;
+  endfunction
+
+  function automatic slope_t layer_zero_slope(int unsigned index);
+    slope_t slope;
+    slope = '0;
+    slope.slope[0] = 24'(index * 13);
+    return slope;
+  endfunction
+
   function automatic eq_t payload(transfer_t transfer, int unsigned index);
     eq_t value;
     value = '0;
@@ -86,6 +105,7 @@ module tb_ckd_tdec;
     if (transfer.last_of_job) begin
       value.sums = sums_of(index);
       value.slope.slope[0] = 24'(index * 13);
+      value.slope.slope[3] = 24'(index * 5 + 1);
     end
     return value;
   endfunction
@@ -153,10 +173,12 @@ module tb_ckd_tdec;
       end
       if (out_data.last_of_job) begin
         job_done = 1'b1;
-        if (out_data.sums != sums_of(
+        if (out_data.sums != layer_zero_sums(
                 job_index
-            ) || out_data.slope.slope[0] != 24'(job_index * 13)) begin
-          $display("ERROR job %0d: sums or slope not passed through", job_index);
+            ) || out_data.slope != layer_zero_slope(
+                job_index
+            )) begin
+          $display("ERROR job %0d: sums or slope of layer 0 not passed through", job_index);
           failed = 1'b1;
         end
       end

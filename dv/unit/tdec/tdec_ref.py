@@ -79,7 +79,9 @@ def make_jobs(seed):
         job(prbs, symbols(prbs, count), valid=rng.choice((50, 80, 100)),
             ready=rng.choice((40, 70, 100)), gap=rng.choice((0, 0, 1)))
 
-    # throughput, full rate in and out
+    # throughput, full rate in and out. The job before them ends with a gap, because a
+    # transfer offered with a new size waits in the input buffer until the plan settles.
+    jobs[-1] = jobs[-1][:6] + (1,) + jobs[-1][7:]
     for prbs in (1, 2, 5, 256, 270):
         rows = []
         for symbol in range(3):
