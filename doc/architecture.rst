@@ -359,7 +359,7 @@ before that job has written it.
      - 2 banks × 4 layers × 320 × 256 bits, 273 words of 196 bits used
    * - IDFT stage banks
      - ckd_tdec
-     - 3,933 words × 36 bits over 23 banks
+     - 3,960 words × 36 bits over 21 banks
    * - IDFT reorder buffer
      - ckd_tdec
      - 2 × 3,328 × 32 bits
@@ -368,19 +368,22 @@ Transform decoder
 -----------------
 
 ckd_tdec is a chain of single-path delay-feedback stages that takes and
-delivers one sample per cycle. Six stage slots and a final radix-3 point run
-the stage plan of the numerics chapter front aligned, so slot s runs stage s
-and the slots past the job's last stage pass their input straight to the
-point. Slot 0 is built for radix 4, slots 1 to 4 for radix 2, 3, 4 and 5, and
-slot 5 for radix 3 and 5, which covers every plan up to 273 PRBs.
+delivers one sample per cycle. ckd_eq sends one RE position per cycle and a
+DFT-s-OFDM job has one layer, so no cycle of the stream is free. Six stage
+slots and a final radix-3 point run the stage plan of the numerics chapter.
+The 4s, the 2 and the 3s of the plan run from slot 0 upwards, the 5s run in
+the last slots up to slot 5, and the slots between them pass their input
+straight on. A plan holds at most three 5s, so only slots 3 to 5 are built
+for radix 5.
 ``ckd_tdec_plan`` derives each slot's radix, length, twiddle step and
 reorder increment from the PRB count through the size table of
 ``ckd_tdec_twiddle_pkg``. It needs about 20 cycles after the count changes.
-The input port opens only once the plan is settled, closes in the cycle a new
-count arrives, and closes after the last transfer of a job until that job's
-last sample has left. Behind the port
-a skid buffer registers each transfer, so the stage enables and RAM selects
-start from flops.
+The count compare is registered, so the input port closes one cycle after a
+new count arrives, and a transfer taken in that cycle waits in the input skid
+buffer until the plan has settled. The port also closes after the last
+transfer of a job until that job's last sample has left. The skid buffer
+registers each transfer, so the stage enables and RAM selects start from
+flops.
 
 .. list-table::
    :header-rows: 1
@@ -393,17 +396,17 @@ start from flops.
      - 4
      - 810, 810, 810
    * - 1
-     - 2, 3, 4, 5
-     - 405, 243, 192, 75
+     - 2, 3, 4
+     - 405, 243, 192
    * - 2
-     - 2, 3, 4, 5
-     - 135, 135, 75, 75
+     - 2, 3, 4
+     - 135, 135, 48
    * - 3
      - 2, 3, 4, 5
-     - 45, 45, 15, 15
+     - 75, 75, 75, 75
    * - 4
      - 2, 3, 4, 5
-     - 15, 15, 3, 3
+     - 15, 15, 15, 15
    * - 5
      - 3, 5
      - 3, 3, 3, 3
@@ -413,29 +416,43 @@ at index j. In phase p < R - 1 of a block the input goes into bank p, and the
 bank gives back result p + 1 of the previous block for the output. In phase
 R - 1 the banks give the butterfly its first R - 1 inputs, and results 1 to
 R - 1 are written back. Inputs and results are written at one pipeline
-position (two cycles after the input for radix 2 and 4, three for radix 3 and
-5), so a bank sees at most one read and one write per cycle and maps to a 1R1W
-register file. Banks of 15 words or fewer are flops. For radix 3 and 5 with
-L = 3 that write comes too late, so the stage takes the input of bank R - 2
-from its input pipeline and reads each result two cycles before its output
-position instead of at the input. No other length is at or below a write
-position.
+position (two cycles after the input in slot 0, three in the other slots),
+so a bank sees at most one read and one write per cycle and maps to a 1R1W
+register file. Every bank is a macro, the shortest ones included, because in
+flops the banks of 15 words or fewer held 2,808 flip-flops. With L = 3 in
+slots 1 to 5 the write comes too late, so the stage takes the input of
+bank R - 2 from its input pipeline and reads each result two cycles before
+its output position instead of at the input. No other length is at or below
+a write position.
 
 Each slot has one butterfly for all its radices, and only the job's radix is
-clocked. Radix 2 and 4 are combinational between the registered bank outputs
-and the bank write. Radix 3 and 5 register their constant products and add in
-the next cycle, and the radix-5 products are rearranged exactly
-(C1 + C2 is -2^15). The twiddle phase is accumulated per slot and looks up
-one octant-folded table that gives the sine and the cosine in one read. The
-rotation uses three multiplies. After the point, one multiply applies the
-unitary gain.
+clocked. In slot 0, radix 4 is combinational between the registered bank
+outputs and the bank write. In the other slots every radix registers its
+products and adds in the next cycle, so radix 2 and 4 use the output adders
+of radix 3 and 5, with shifts for products. The radix-5 products are
+rearranged exactly (C1 + C2 is -2^15) and the constant products are sums of
+shifted operands in canonical signed digits. Each rounding constant is added
+once, into the term that every output of its shift shares. A butterfly is
+busy in one phase out of R, but it must then deliver one group per cycle.
+Spreading a group over R cycles would hold its inputs while the next block
+arrives, which takes about twice the bank words, so the butterflies are not
+shared in time.
+
+The twiddle phase is accumulated per slot and looks up an octant-folded
+table that gives the sine and the cosine in one read. A slot builds only the
+entries that its phases reach over all sizes (``pair_used`` in
+``ckd_tdec_twiddle_pkg``): 512 of the 513 in slot 0, then 503, 344, 229, 58
+and 10. The rotation uses three multiplies. After the point, one multiply
+applies the unitary gain.
 
 The reorder buffer has two banks of single-port SRAM. One bank is written in
 the stage digit order (a digit counter with a per-digit address increment)
 while the other is read in sample order, and they swap when a symbol is
 complete. Tag-only transfers and symbol tags wait in an 8-entry queue and
 rejoin the samples at the read side. The bank address, enable and data are
-registered one cycle before the RAM.
+registered one cycle before the RAM. The report sums and the timing slope that come with
+the job's last transfer are held for layer 0 only, the layer of a DFT-s-OFDM
+job, and leave with the other layers at zero.
 
 The weight RAM of each bank and layer is 320 words deep, which is five whole
 64 × 256 macros, where a 273-word array would not fill whole macros. A layer

@@ -12,7 +12,8 @@ package ckd_tdec_pkg;
   localparam int unsigned MaxPoints = 3240;
   localparam int unsigned SinrWidth = 24;
 
-  // stages ahead of the final radix-3 point, front aligned: slot s runs stage s of the plan
+  // stages ahead of the final radix-3 point: the 4s, the 2 and the 3s run from slot 0 up and
+  // the 5s end at the last slot, with unused slots between them passing their input on
   localparam int unsigned SlotCount = 6;
   localparam int unsigned DigitCount = SlotCount + 1;
   // the only stage length at or below a write position is the 3 ahead of the point
@@ -24,6 +25,7 @@ package ckd_tdec_pkg;
   function automatic logic [3:0] slot_radices(int unsigned slot);
     case (slot)
       0: return 4'b0100;
+      1, 2: return 4'b0111;
       5: return 4'b1010;
       default: return 4'b1111;
     endcase
@@ -38,11 +40,16 @@ package ckd_tdec_pkg;
         0: return 405;
         1: return 243;
         2: return 192;
-        default: return 75;
+        default: return 0;
       endcase
-      2: return (bank < 2) ? 135 : 75;
-      3: return (bank < 2) ? 45 : 15;
-      4: return (bank < 2) ? 15 : 3;
+      2:
+      case (bank)
+        0, 1: return 135;
+        2: return 48;
+        default: return 0;
+      endcase
+      3: return 75;
+      4: return 15;
       default: return 3;
     endcase
   endfunction
@@ -111,11 +118,10 @@ package ckd_tdec_pkg;
     return (radix >= 2) && (radix <= 5) && radices[radix-2];
   endfunction
 
-  function automatic int unsigned butterfly_latency(int unsigned radix);
-    case (radix)
-      3, 5: return 2;
-      default: return 1;
-    endcase
+  // cycles from the butterfly inputs to its outputs: with radix 3 or 5 built,
+  // every radix of the slot registers its products
+  function automatic int unsigned butterfly_latency(logic [3:0] radices);
+    return ((radices & 4'b1010) != '0) ? 2 : 1;
   endfunction
 
   // words of a bank RAM, every bank being a macro

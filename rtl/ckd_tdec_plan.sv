@@ -46,11 +46,11 @@ module ckd_tdec_plan
   // arrives. A transfer taken in that cycle waits in the input skid buffer until the plan settles.
   assign ready_o = size_q.valid && (settle_q == SettleWidth'(SettleCycles));
 
-  // radix of each slot: the fixed 4, 4s, a 2, 3s, then 5s
+  // radix of each slot: the fixed 4, 4s, a 2 and 3s from the front, 5s up to the last slot
   bound_t fours_q;
   bound_t twos_q;
   bound_t threes_q;
-  bound_t fives_q;
+  bound_t first_five_q;
   logic [DigitCount-1:0] active_q;
   radix_t radix_q[DigitCount];
 
@@ -58,13 +58,12 @@ module ckd_tdec_plan
     fours_q <= bound_t'(size_q.twos[3:1]);
     twos_q <= bound_t'(size_q.twos[3:1]) + bound_t'(size_q.twos[0]);
     threes_q <= bound_t'(size_q.twos[3:1]) + bound_t'(size_q.twos[0]) + bound_t'(size_q.threes);
-    fives_q  <= bound_t'(size_q.twos[3:1]) + bound_t'(size_q.twos[0]) + bound_t'(size_q.threes) +
-        bound_t'(size_q.fives);
+    first_five_q <= bound_t'(SlotCount) - bound_t'(size_q.fives);
 
     active_q[0] <= 1'b1;
     radix_q[0] <= radix_t'(4);
     for (int unsigned slot = 1; slot < SlotCount; slot++) begin
-      active_q[slot] <= bound_t'(slot - 1) < fives_q;
+      active_q[slot] <= (bound_t'(slot - 1) < threes_q) || (bound_t'(slot) >= first_five_q);
       if (bound_t'(slot - 1) < fours_q) begin
         radix_q[slot] <= radix_t'(4);
       end else if (bound_t'(slot - 1) < twos_q) begin

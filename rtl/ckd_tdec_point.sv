@@ -12,7 +12,7 @@ module ckd_tdec_point
 );
 
   localparam int unsigned Radix = 3;
-  localparam int unsigned Butterfly = butterfly_latency(Radix);
+  localparam int unsigned Butterfly = butterfly_latency(4'b0010);
   localparam int unsigned SelectPosition = 1 + Butterfly;
   localparam int unsigned OutPosition = SelectPosition + 1;
 

@@ -24,17 +24,15 @@ module ckd_tdec_stage
   localparam int unsigned Banks = HasFive ? 4 : (HasFour ? 3 : (HasThree ? 2 : 1));
   localparam int unsigned MaxLength = bank_depth(Slot, 0);
   localparam int unsigned IndexWidth = $clog2(MaxLength);
-  // only radix 3 and 5 write late enough to need the short-stage path
-  localparam bit CanBeShort = HasThree || HasFive;
-  localparam int unsigned MaxWrite = CanBeShort ? 3 : 2;
-  localparam int unsigned MinWrite = (HasTwo || HasFour) ? 2 : 3;
-  localparam int unsigned InputDepth = CanBeShort ? 2 + ShortLength : MaxWrite;
+  localparam int unsigned WritePosition = 1 + butterfly_latency(slot_radices(Slot));
+  // only a registered butterfly writes late enough to need the short-stage path
+  localparam bit CanBeShort = WritePosition >= ShortLength;
+  localparam int unsigned InputDepth = CanBeShort ? 2 + ShortLength : WritePosition;
   localparam int unsigned MultiplyPosition = 4;
   localparam int unsigned OutPosition = MultiplyPosition + 2;
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [2:0] phase_t;
-  typedef logic [2:0] position_t;
 
   typedef struct packed {
     logic   valid;
@@ -45,12 +43,10 @@ module ckd_tdec_stage
 
   // job shape
   phase_t last_phase;
-  position_t write_position;
-  logic short_stage;
+  logic   short_stage;
 
-  assign last_phase = phase_t'(radix_i - 1'b1);
-  assign write_position = position_t'(1 + butterfly_latency(int'(radix_i)));
-  assign short_stage = (length_i <= LengthWidth'(write_position));
+  assign last_phase  = phase_t'(radix_i - 1'b1);
+  assign short_stage = CanBeShort && (length_i <= LengthWidth'(WritePosition));
 
   // slot counters
   index_t index_q;
@@ -93,28 +89,28 @@ module ckd_tdec_stage
   end
 
   // tag and input pipeline
-  tag_t tag_q[1:MaxWrite];
-  logic [OutPosition:MaxWrite+1] valid_q;
+  tag_t tag_q[1:WritePosition];
+  logic [OutPosition:WritePosition+1] valid_q;
   sample_t x_q[1:InputDepth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned position = 1; position <= MaxWrite; position++) begin
+      for (int unsigned position = 1; position <= WritePosition; position++) begin
         tag_q[position] <= '0;
       end
       valid_q <= '0;
     end else if (clear_i) begin
-      for (int unsigned position = 1; position <= MaxWrite; position++) begin
+      for (int unsigned position = 1; position <= WritePosition; position++) begin
         tag_q[position] <= '0;
       end
       valid_q <= '0;
     end else if (step_on) begin
       tag_q[1] <= tag_in;
-      for (int unsigned position = 2; position <= MaxWrite; position++) begin
+      for (int unsigned position = 2; position <= WritePosition; position++) begin
         tag_q[position] <= tag_q[position-1];
       end
-      valid_q[MaxWrite+1] <= tag_q[MaxWrite].valid && tag_q[MaxWrite].out_ok;
-      for (int unsigned position = MaxWrite + 2; position <= OutPosition; position++) begin
+      valid_q[WritePosition+1] <= tag_q[WritePosition].valid && tag_q[WritePosition].out_ok;
+      for (int unsigned position = WritePosition + 2; position <= OutPosition; position++) begin
         valid_q[position] <= valid_q[position-1];
       end
     end
@@ -138,18 +134,12 @@ module ckd_tdec_stage
   /* verilator lint_on UNUSEDSIGNAL */
   sample_t write_input;
 
-  always_comb begin
-    write_tag   = tag_q[MaxWrite];
-    write_input = x_q[MaxWrite];
-    if (write_position == position_t'(MinWrite)) begin
-      write_tag   = tag_q[MinWrite];
-      write_input = x_q[MinWrite];
-    end
-  end
+  assign write_tag   = tag_q[WritePosition];
+  assign write_input = x_q[WritePosition];
 
   if (CanBeShort) begin : g_result_tags
-    assign result_read_tag = tag_q[MaxWrite-2];
-    assign result_load_tag = tag_q[MaxWrite-1];
+    assign result_read_tag = tag_q[WritePosition-2];
+    assign result_load_tag = tag_q[WritePosition-1];
   end else begin : g_no_result_tags
     assign result_read_tag = '0;
     assign result_load_tag = '0;
@@ -280,7 +270,7 @@ module ckd_tdec_stage
     end
   end
 
-  if (MaxWrite > 2) begin : g_pass
+  if (WritePosition > 2) begin : g_pass
     sample_t pass_q;
 
     always_ff @(posedge clk_i) begin
@@ -289,7 +279,7 @@ module ckd_tdec_stage
       end
     end
 
-    assign pass_out = (write_position == position_t'(2)) ? pass_pick : pass_q;
+    assign pass_out = pass_q;
   end else begin : g_no_pass
     assign pass_out = pass_pick;
   end
@@ -305,7 +295,7 @@ module ckd_tdec_stage
 
   // pre-twiddle sample, entering after the write position
   sample_t z_new;
-  sample_t z_q[MinWrite+1:MultiplyPosition];
+  sample_t z_q;
   sample_t z_last;
   logic signed [SampleWidth:0] z_sum_q;
 
@@ -319,23 +309,24 @@ module ckd_tdec_stage
     end
   end
 
-  if (MinWrite + 1 < MultiplyPosition) begin : g_z_delay
-    assign z_last = (write_position == position_t'(MultiplyPosition - 1)) ? z_new :
-        z_q[MultiplyPosition-1];
+  // a combinational butterfly writes one cycle earlier
+  if (WritePosition + 1 < MultiplyPosition) begin : g_z_delay
+    sample_t z_delay_q;
+
+    always_ff @(posedge clk_i) begin
+      if (step_on) begin
+        z_delay_q <= z_new;
+      end
+    end
+
+    assign z_last = z_delay_q;
   end else begin : g_z_direct
     assign z_last = z_new;
   end
 
   always_ff @(posedge clk_i) begin
     if (step_on) begin
-      for (int unsigned position = MinWrite + 1; position < MultiplyPosition; position++) begin
-        if (write_position == position_t'(position - 1)) begin
-          z_q[position] <= z_new;
-        end else if (position > MinWrite + 1) begin
-          z_q[position] <= z_q[position-1];
-        end
-      end
-      z_q[MultiplyPosition] <= z_last;
+      z_q <= z_last;
       z_sum_q <= (SampleWidth + 1)'(z_last.i) + (SampleWidth + 1)'(z_last.q);
     end
   end
@@ -403,8 +394,8 @@ module ckd_tdec_stage
   always_ff @(posedge clk_i) begin
     if (step_on) begin
       k1_q <= twiddle.cosine * z_sum_q;
-      k2_q <= z_q[MultiplyPosition].i * twiddle.minus;
-      k3_q <= z_q[MultiplyPosition].q * twiddle.plus;
+      k2_q <= z_q.i * twiddle.minus;
+      k3_q <= z_q.q * twiddle.plus;
       rotated_q.i <= round_sat(40'(k1_q) - 40'(k3_q), 16);
       rotated_q.q <= round_sat(40'(k1_q) + 40'(k2_q), 16);
     end

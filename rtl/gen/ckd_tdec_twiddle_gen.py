@@ -51,8 +51,9 @@ def active_stages(twos, threes, fives):
 
 
 def slot_plan(twos, threes, fives):
-    # radices of the stage slots ahead of the final radix-3 point
-    return [4] + [4] * (twos // 2) + [2] * (twos % 2) + [3] * threes + [5] * fives
+    """Radix of each stage slot ahead of the final radix-3 point, None where unused."""
+    front = [4] + [4] * (twos // 2) + [2] * (twos % 2) + [3] * threes
+    return front + [None] * (SLOTS - len(front) - fives) + [5] * fives
 
 
 def used_entries():
@@ -66,6 +67,8 @@ def used_entries():
         step = round(2**PHASE_BITS / points)
         stride = 1
         for slot, radix in enumerate(slot_plan(*counts)):
+            if radix is None:
+                continue
             length = points // (stride * radix)
             increment = (stride * step) % 2**PHASE_BITS
             for multiple in range(radix):
