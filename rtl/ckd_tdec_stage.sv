@@ -29,7 +29,7 @@ module ckd_tdec_stage
   localparam bit CanBeShort = WritePosition >= ShortLength;
   localparam int unsigned InputDepth = CanBeShort ? 2 + ShortLength : WritePosition;
   localparam int unsigned MultiplyPosition = 4;
-  localparam int unsigned OutPosition = MultiplyPosition + 2;
+  localparam int unsigned OutPosition = MultiplyPosition + 1;
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [2:0] phase_t;
@@ -389,21 +389,24 @@ module ckd_tdec_stage
   logic signed [2*SampleWidth:0] k1_q;
   logic signed [2*SampleWidth:0] k2_q;
   logic signed [2*SampleWidth:0] k3_q;
-  sample_t rotated_q;
+  sample_t rotated;
 
   always_ff @(posedge clk_i) begin
     if (step_on) begin
       k1_q <= twiddle.cosine * z_sum_q;
       k2_q <= z_q.i * twiddle.minus;
       k3_q <= z_q.q * twiddle.plus;
-      rotated_q.i <= round_sat(40'(k1_q) - 40'(k3_q), 16);
-      rotated_q.q <= round_sat(40'(k1_q) + 40'(k2_q), 16);
     end
   end
 
+  // The sums are not registered here, because the next active stage registers its input
+  // before any arithmetic.
+  assign rotated.i = round_sat(40'(k1_q) - 40'(k3_q), 16);
+  assign rotated.q = round_sat(40'(k1_q) + 40'(k2_q), 16);
+
   // a stage the job does not use passes its input through
   assign out_valid_o = active_i ? valid_q[OutPosition] : in_valid_i;
-  assign out_o = active_i ? rotated_q : in_i;
+  assign out_o = active_i ? rotated : in_i;
 
 `ifndef SYNTHESIS
   length_in_range :
