@@ -442,8 +442,9 @@ The twiddle phase is accumulated per slot and looks up an octant-folded
 table that gives the sine and the cosine in one read. A slot builds only the
 entries that its phases reach over all sizes (``pair_used`` in
 ``ckd_tdec_twiddle_pkg``): 512 of the 513 in slot 0, then 503, 344, 229, 58
-and 10. The rotation uses three multiplies. After the point, one multiply
-applies the unitary gain.
+and 10. The rotation uses three multiplies, and its rounded sums go to the
+next stage unregistered, because every stage and the point register their
+input first. After the point, one multiply applies the unitary gain.
 
 The reorder buffer has two banks of single-port SRAM. One bank is written in
 the stage digit order (a digit counter with a per-digit address increment)
