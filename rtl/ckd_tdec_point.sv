@@ -13,7 +13,8 @@ module ckd_tdec_point
 
   localparam int unsigned Radix = 3;
   localparam int unsigned Butterfly = butterfly_latency(4'b0010);
-  localparam int unsigned SelectPosition = 1 + Butterfly;
+  // the results are picked straight from the butterfly, which registers its products
+  localparam int unsigned SelectPosition = Butterfly;
   localparam int unsigned OutPosition = SelectPosition + 1;
 
   typedef struct packed {
@@ -63,29 +64,23 @@ module ckd_tdec_point
     end
   end
 
-  // collect three samples
-  sample_t hold_q[2];
-  sample_t group_q[Radix];
+  // Collect three samples. The first two stay in place until the next group starts, which is
+  // no earlier than the advance that registers the products of this one.
+  sample_t hold_q[Radix];
 
   always_ff @(posedge clk_i) begin
-    if (fire && phase_q != 2'd2) begin
-      hold_q[phase_q[0]] <= in_i;
-    end
-    if (fire && phase_q == 2'd2) begin
-      group_q[0] <= hold_q[0];
-      group_q[1] <= hold_q[1];
-      group_q[2] <= in_i;
+    if (fire) begin
+      hold_q[phase_q] <= in_i;
     end
   end
 
   sample_t butterfly_x[5];
-  sample_t products_y[5];
-  sample_t butterfly_y[Radix];
+  sample_t butterfly_y[5];
 
   always_comb begin
     butterfly_x = '{default: '0};
     for (int unsigned index = 0; index < Radix; index++) begin
-      butterfly_x[index] = group_q[index];
+      butterfly_x[index] = hold_q[index];
     end
   end
 
@@ -99,16 +94,8 @@ module ckd_tdec_point
       .en_i   (advance_i),
       .radix_i(radix_t'(Radix)),
       .x_i    (butterfly_x),
-      .y_o    (products_y)
+      .y_o    (butterfly_y)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      for (int unsigned index = 0; index < Radix; index++) begin
-        butterfly_y[index] <= products_y[index];
-      end
-    end
-  end
 
   // serialize the results
   sample_t result_q[2];
