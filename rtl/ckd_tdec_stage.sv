@@ -186,8 +186,8 @@ module ckd_tdec_stage
       write_data = (write_tag.phase == last_phase) ? butterfly_y[bank+1] : write_input;
     end
 
-    // Even the shortest banks are macros. In flops the 15- and 3-word banks of the
-    // last slots held more flip-flops than the rest of their slots.
+    // Every bank is a macro, the shortest ones too, because in flops the banks of 15
+    // words or fewer took 2,808 flip-flops.
     ckd_ram_1r1w #(
         .Words(Words),
         .Width($bits(sample_t)),
