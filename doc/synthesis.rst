@@ -133,7 +133,8 @@ ckd_dmrs were measured with the earlier RAM wrappers, which built rows past
 the last whole macro from flops. The ckd_wgt unit run was stopped by the
 kernel in abc at 9.3 GB, so its four stages were synthesized as tops of their
 own and are listed with their sum. Cells count every instance, macros
-included. Registers count edge-triggered flops.
+included. Registers count edge-triggered flops. The ckd_tdec row is from the RTL before the
+present one (doc/known_issues.rst).
 
 .. list-table:: Units synthesized alone (``make synth SYNTH_TOPS=<unit>``)
    :header-rows: 1
