@@ -78,19 +78,15 @@ Missed targets
 
   Moving Z, X and the accumulators into register files and running the build
   and output multiplies on the shared units are the open steps.
-* ckd_tdec still misses its share of the size budget. The figures in
-  doc/synthesis.rst (292,827 cells, 12,358 flip-flops and 64 macros from
-  ``make synth SYNTH_TOPS=ckd_tdec``) are from the RTL before the present
-  one, which moved every stage bank into macros, runs the 5s of the plan in
-  the last three slots only, shares the output adders of each slot's
-  butterfly between its radices, trims the twiddle tables per slot and holds
-  the report fields of layer 0 only. The present RTL has not been run
-  through ``make synth``. The stream brings one sample every cycle, so every
-  slot keeps a whole butterfly and a three-multiply rotation. The 18 rotation
-  multipliers, the three radix-5 butterflies and the radix-3 products of five
-  slots and the point hold most of the remaining cells, and going further
-  needs a transform that reads several samples of a symbol from RAM per cycle
-  instead of a delay-feedback chain.
+* ckd_tdec still misses its share of the size budget. Synthesized alone
+  (``make synth SYNTH_TOPS=ckd_tdec``) it holds 178,483 cells, 7,877
+  flip-flops and 75 macros, with 1,223 ps of setup slack. The stream brings
+  one sample every cycle, so every slot keeps a whole butterfly and a
+  three-multiply rotation. The 18 rotation multipliers, the three radix-5
+  butterflies and the radix-3 products of five slots and the point hold most
+  of the cells, and the pipeline registers of six slots most of the
+  flip-flops. Going further needs a transform that reads several samples of a
+  symbol from RAM per cycle instead of a delay-feedback chain.
 
 Weaknesses
 ----------

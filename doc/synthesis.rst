@@ -127,14 +127,13 @@ It is not reported here because it did not finish.
 The figures below come from ``make synth SYNTH_TOPS=<unit>``, each unit
 synthesized alone with the settings and constraints above, on the unit's
 final RTL. They are not from one run, and three things differ between them.
-The runs of ckd_cmd, ckd_fint, ckd_tint and ckd_cov used ``-booth`` and the
+The runs of ckd_cmd, ckd_fint, ckd_tint, ckd_cov and ckd_tdec used ``-booth`` and the
 whole-macro RAM wrappers, and the others did not. ckd_dma, ckd_ls and
 ckd_dmrs were measured with the earlier RAM wrappers, which built rows past
 the last whole macro from flops. The ckd_wgt unit run was stopped by the
 kernel in abc at 9.3 GB, so its four stages were synthesized as tops of their
 own and are listed with their sum. Cells count every instance, macros
-included. Registers count edge-triggered flops. The ckd_tdec row is from the RTL before the
-present one (doc/known_issues.rst).
+included. Registers count edge-triggered flops.
 
 .. list-table:: Units synthesized alone (``make synth SYNTH_TOPS=<unit>``)
    :header-rows: 1
@@ -191,10 +190,10 @@ present one (doc/known_issues.rst).
      - 40
      - 720
    * - ckd_tdec
-     - 292,827
-     - 12,358
-     - 64
-     - 815
+     - 178,483
+     - 7,877
+     - 75
+     - 1,223
    * - ckd_llr
      - 142,127
      - 5,841
@@ -214,7 +213,7 @@ present one (doc/known_issues.rst).
 The sum of the units is about twice the cell budget and 1.6 times the
 flip-flop budget. Before this release the ten units other than ckd_wgt held
 2.55 million cells alone. No setup path fails in any unit run. Hold slack was
-read from the ckd_tdec run only, where it is 38 ps. A unit run times
+read from the ckd_tdec run only, where it is 37 ps. A unit run times
 the unit's ports against the port budgets of the constraints, so paths that
 cross units are estimates until the top is synthesized. The decoded job
 (``job_i``) is held for a whole job, and its paths are timed as single-cycle
