@@ -76,11 +76,15 @@ Missed targets
   below the 4,096 bits at which ``ckd_ram_1r1w`` chooses a macro, so moving
   it into a register file needs a new schedule. The limb multipliers of the
   two engines still register their partial products.
-* ckd_tdec is the third largest unit. Synthesized alone (``make synth
-  SYNTH_TOPS=ckd_tdec``) it holds 292,827 cells, 12,358 flip-flops and 64 macros, with 815 ps of
-  setup slack. Its six stage slots and final point keep about 80 adders per
-  slot in the butterflies, and 2,808 flops hold stage banks of 15 words or
-  fewer, which the RAM wrappers keep in flops below 4,096 bits.
+* ckd_tdec still misses its share of the size budget. Synthesized alone
+  (``make synth SYNTH_TOPS=ckd_tdec``) it holds 178,483 cells, 7,877
+  flip-flops and 75 macros, with 1,223 ps of setup slack. The stream brings
+  one sample every cycle, so every slot keeps a whole butterfly and a
+  three-multiply rotation. The 18 rotation multipliers, the three radix-5
+  butterflies and the radix-3 products of five slots and the point hold most
+  of the cells, and the pipeline registers of six slots most of the
+  flip-flops. Going further needs a transform that reads several samples of a
+  symbol from RAM per cycle instead of a delay-feedback chain.
 
 * Coverage of lines and branches (``make coverage``). ckd_cmd reaches 88.2 %
   of its line points and ckd_llr 89.0 % of its branch points, below the 90 %

@@ -202,10 +202,10 @@ edge-triggered flops.
      - 40
      - 720
    * - ckd_tdec
-     - 292,827
-     - 12,358
-     - 64
-     - 815
+     - 178,483
+     - 7,877
+     - 75
+     - 1,223
    * - ckd_llr
      - 142,127
      - 5,841

@@ -12,7 +12,8 @@ package ckd_tdec_pkg;
   localparam int unsigned MaxPoints = 3240;
   localparam int unsigned SinrWidth = 24;
 
-  // stages ahead of the final radix-3 point, front aligned: slot s runs stage s of the plan
+  // stages ahead of the final radix-3 point: the 4s, the 2 and the 3s run from slot 0 up and
+  // the 5s end at the last slot, with unused slots between them passing their input on
   localparam int unsigned SlotCount = 6;
   localparam int unsigned DigitCount = SlotCount + 1;
   // the only stage length at or below a write position is the 3 ahead of the point
@@ -24,6 +25,7 @@ package ckd_tdec_pkg;
   function automatic logic [3:0] slot_radices(int unsigned slot);
     case (slot)
       0: return 4'b0100;
+      1, 2: return 4'b0111;
       5: return 4'b1010;
       default: return 4'b1111;
     endcase
@@ -38,11 +40,16 @@ package ckd_tdec_pkg;
         0: return 405;
         1: return 243;
         2: return 192;
-        default: return 75;
+        default: return 0;
       endcase
-      2: return (bank < 2) ? 135 : 75;
-      3: return (bank < 2) ? 45 : 15;
-      4: return (bank < 2) ? 15 : 3;
+      2:
+      case (bank)
+        0, 1: return 135;
+        2: return 48;
+        default: return 0;
+      endcase
+      3: return 75;
+      4: return 15;
       default: return 3;
     endcase
   endfunction
@@ -54,6 +61,26 @@ package ckd_tdec_pkg;
   localparam logic signed [17:0] Sin1 = 18'sd62328;
   localparam logic signed [17:0] SinSum = 18'sd100849;
   localparam logic signed [17:0] SinDiff = 18'sd23807;
+
+  // value times a constant, as a sum of shifted copies in canonical signed digits
+  function automatic logic signed [39:0] times_constant(logic signed [21:0] value,
+                                                        int signed constant);
+    logic signed [39:0] product;
+    int signed rest;
+    product = '0;
+    rest = constant;
+    for (int unsigned shift = 0; shift < 20; shift++) begin
+      if (rest[1:0] == 2'b01) begin
+        product = product + (40'(value) <<< shift);
+        rest = rest - 1;
+      end else if (rest[1:0] == 2'b11) begin
+        product = product - (40'(value) <<< shift);
+        rest = rest + 1;
+      end
+      rest = rest >>> 1;
+    end
+    return product;
+  endfunction
 
   typedef struct packed {
     logic signed [SampleWidth-1:0] q;
@@ -91,20 +118,15 @@ package ckd_tdec_pkg;
     return (radix >= 2) && (radix <= 5) && radices[radix-2];
   endfunction
 
-  function automatic int unsigned butterfly_latency(int unsigned radix);
-    case (radix)
-      3, 5: return 2;
-      default: return 1;
-    endcase
+  // cycles from the butterfly inputs to its outputs: with radix 3 or 5 built,
+  // every radix of the slot registers its products
+  function automatic int unsigned butterfly_latency(logic [3:0] radices);
+    return ((radices & 4'b1010) != '0) ? 2 : 1;
   endfunction
 
-  // words of a bank RAM: banks over 1 kbit are whole 128-word register-file
-  // macros, so the wrapper leaves no rows in flops
+  // words of a bank RAM, every bank being a macro
   function automatic int unsigned bank_words(int unsigned depth);
-    if (depth * (2 * SampleWidth) <= 1024) begin
-      return (depth < 2) ? 2 : depth;
-    end
-    return ((depth + 127) / 128) * 128;
+    return (depth < 2) ? 2 : depth;
   endfunction
 
   // rnd(value, shift) saturated to the sample width; the bits above the sample
@@ -119,6 +141,20 @@ package ckd_tdec_pkg;
       return rounded[39] ? -18'sd131072 : 18'sd131071;
     end
     return rounded[SampleWidth-1:0];
+  endfunction
+
+  // value >>> shift saturated to the sample width, for sums that already hold
+  // the rounding constant
+  function automatic logic signed [SampleWidth-1:0] shift_sat(logic signed [39:0] value,
+                                                              int unsigned shift);
+    logic signed [39:0] shifted;
+    logic [39:SampleWidth-1] upper;
+    shifted = value >>> shift;
+    upper   = shifted[39:SampleWidth-1];
+    if (!(&upper) && (|upper)) begin
+      return shifted[39] ? -18'sd131072 : 18'sd131071;
+    end
+    return shifted[SampleWidth-1:0];
   endfunction
 
 endpackage
