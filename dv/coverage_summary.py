@@ -47,6 +47,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("database", type=pathlib.Path)
     parser.add_argument("--out", type=pathlib.Path)
+    parser.add_argument("--waivers", type=pathlib.Path,
+                        help="bins that cannot be hit, one per line with its reason")
+    parser.add_argument("--minimum", type=float, default=90.0,
+                        help="least percent of RTL line and branch points hit")
     options = parser.parse_args()
     if not options.database.exists():
         sys.exit(f"{options.database} missing")
@@ -99,12 +103,37 @@ def main():
     lines.append(f"{'all cover points':40} {all_hit:3} of {all_total:3}")
     lines += ["", f"Bins not hit ({len(missed)})", ""] + (missed or ["none"])
 
+    # the checks: code coverage of the whole RTL, and every unhit bin waived
+    waivers = {}
+    if options.waivers:
+        for number, line in enumerate(options.waivers.read_text().splitlines(), 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"{options.waivers}:{number}: waiver of {name} gives no reason")
+            waivers[name] = reason.strip()
+    failures = []
+    for kind in ("line", "branch"):
+        hit = code["all"][kind + "_hit"]
+        total = code["all"][kind + "_total"]
+        if not total or 100.0 * hit < options.minimum * total:
+            failures.append(f"RTL {kind} coverage {percent(hit, total).strip()} % "
+                            f"is below {options.minimum:.0f} %")
+    failures += [f"bin {name} is not hit and not waived" for name in missed
+                 if name not in waivers]
+    lines += ["", "Waived bins", ""]
+    lines += [f"{name}: {reason}" for name, reason in waivers.items()] or ["none"]
+    lines += ["", "Checks", ""] + (failures or ["all passed"])
+
     text = "\n".join(lines) + "\n"
     print(text, end="")
     if options.out:
         options.out.write_text(text)
     if not bins:
         sys.exit("no covergroup bins in the database")
+    if failures:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
