@@ -38,26 +38,15 @@ module ckd_eq
   localparam int unsigned DistanceWidth = 7;
   localparam int unsigned Depth = 12;
   localparam int unsigned SumWidth = 17;
-  // weight ram rounded up to whole 64 x 256 macros, so that no leftover rows
-  // or columns of the wrapper fall back to flops
-  localparam int unsigned RamWords = 320;
-  localparam int unsigned RamWidth = 256;
-  localparam int unsigned RamAddrWidth = $clog2(RamWords);
+  localparam int unsigned LayerWidth = $clog2(MaxLayers);
+  localparam int unsigned Pairs = MaxLayers / 2;
+  localparam int unsigned PairWidth = 2 * MaxAntennas * $bits(cplx16_t);
+  localparam int unsigned PrbAddrWidth = $clog2(CarrierPrbs);
+  localparam int unsigned MetaWords = CarrierPrbs * MaxLayers;
+  localparam int unsigned MetaAddrWidth = $clog2(MetaWords);
 
-  if (RamWords < CarrierPrbs) begin : g_ram_words_check
-    $error("ckd_eq weight ram is shallower than the carrier");
-  end
-
-  // weight ram word of one layer
-  typedef struct packed {
-    phase16_t cfo;
-    logic [SinrWidth-1:0] sinr;
-    logic [ExpWidth-1:0] inv_beta_exp;
-    logic [InvWidth-1:0] inv_beta;
-    logic [ExpWidth-1:0] w_exp;
-    cplx16_t [MaxAntennas-1:0] w;
-  } word_t;
-
+  // per-prb values of one layer; the cfo becomes its drift over the
+  // distance to the position when it is read
   typedef struct packed {
     phase16_t cfo;
     logic [SinrWidth-1:0] sinr;
@@ -68,9 +57,7 @@ module ckd_eq
 
   // segment header; the mean bias terms serve DFT-s-OFDM
   typedef struct packed {
-    slope_t slope;
     logic [4:0] position_time2;
-    report_sums_t sums;
     logic [SinrWidth-1:0] mean_sinr;
     logic [ExpWidth-1:0] mean_inv_beta_exp;
     logic [InvWidth-1:0] mean_inv_beta;
@@ -114,25 +101,37 @@ module ckd_eq
   logic [Banks-1:0] busy_q;
   logic [Banks-1:0] complete_q;
   header_t [Banks-1:0] header_q;
-  logic weights_ready_q;
+  slope_t slope_q;
+  report_sums_t sums_q;
+  logic weights_open_q;
+  logic [LayerWidth-1:0] write_layer_q;
+  logic write_busy;
   logic weights_fire;
   logic release_fire;
   logic release_bank_id;
 
-  assign weights_ready_o = weights_ready_q;
-  assign weights_fire = weights_valid_i && weights_ready_q;
+  // a prb transfer is held for one cycle per layer, one meta word each
+  assign write_busy = weights_valid_i && weights_open_q && !weights_i.header;
+  assign weights_ready_o = weights_open_q &&
+      (weights_i.header || (write_layer_q == LayerWidth'(MaxLayers - 1)));
+  assign weights_fire = weights_valid_i && weights_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      weights_ready_q <= 1'b0;
+      weights_open_q <= 1'b0;
+      write_layer_q <= '0;
       busy_q <= '0;
       complete_q <= '0;
     end else if (flush_i) begin
-      weights_ready_q <= 1'b1;
+      weights_open_q <= 1'b1;
+      write_layer_q <= '0;
       busy_q <= '0;
       complete_q <= '0;
     end else begin
-      weights_ready_q <= 1'b1;
+      weights_open_q <= 1'b1;
+      if (write_busy) begin
+        write_layer_q <= write_layer_q + 1'b1;
+      end
       for (int unsigned bank = 0; bank < Banks; bank++) begin
         if (release_fire && (release_bank_id == logic'(bank))) begin
           busy_q[bank] <= 1'b0;
@@ -148,16 +147,18 @@ module ckd_eq
     end
   end
 
+  // The slope is the job's own and the sums of the last header cover the
+  // whole job, so one copy of each serves both banks.
   always_ff @(posedge clk_i) begin
     if (weights_fire && weights_i.header) begin
       header_q[weights_i.bank] <= '{
-          slope: weights_i.slope,
           position_time2: weights_i.position_time2,
-          sums: weights_i.sums,
           mean_sinr: weights_i.sinr[0],
           mean_inv_beta_exp: weights_i.inv_beta_exp[0],
           mean_inv_beta: weights_i.inv_beta[0]
       };
+      slope_q <= weights_i.slope;
+      sums_q <= weights_i.sums;
     end
   end
 
@@ -291,55 +292,119 @@ module ckd_eq
     end
   end
 
-  // weight ram, one per bank and layer
-  word_t write_word[MaxLayers];
-  word_t read_word[Banks][MaxLayers];
-  // the padding columns are written as zeros and never used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RamWidth-1:0] read_row[Banks][MaxLayers];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // weight rams per bank: the weights of a layer pair in one word, and one
+  // meta word per layer
   logic read_now;
+  logic [Pairs-1:0] pair_enable;
+  logic [Pairs-1:0][PairWidth-1:0] write_pair;
+  logic [Pairs-1:0][PairWidth-1:0] read_pair[Banks];
+  meta_t write_meta;
+  meta_t read_meta[Banks];
 
   assign read_now = accept && tag_in.load;
 
   always_comb begin
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      write_word[layer] = '{
-          cfo: weights_i.cfo[layer],
-          sinr: weights_i.sinr[layer],
-          inv_beta_exp: weights_i.inv_beta_exp[layer],
-          inv_beta: weights_i.inv_beta[layer],
-          w_exp: weights_i.w_exp[layer],
-          w: weights_i.w[layer]
-      };
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
+      pair_enable[pair] = job_i.layer_enable[2*pair] || job_i.layer_enable[2*pair+1];
+      write_pair[pair]  = {weights_i.w[2*pair+1], weights_i.w[2*pair]};
+    end
+    write_meta = '{
+        cfo: weights_i.cfo[write_layer_q],
+        sinr: weights_i.sinr[write_layer_q],
+        inv_beta_exp: weights_i.inv_beta_exp[write_layer_q],
+        inv_beta: weights_i.inv_beta[write_layer_q],
+        w_exp: weights_i.w_exp[write_layer_q]
+    };
+  end
+
+  // meta read sequence, one layer per cycle from the prb's first RE on
+  logic meta_active_q;
+  logic [LayerWidth-1:0] meta_layer_q;
+  logic meta_bank_q;
+  prb_t meta_prb_q;
+  logic meta_slot_q;
+  logic signed [DistanceWidth-1:0] meta_distance_q;
+  logic meta_read;
+  logic [LayerWidth-1:0] meta_layer;
+  logic meta_bank;
+  logic [MetaAddrWidth-1:0] meta_read_addr;
+  logic signed [DistanceWidth-1:0] read_distance;
+
+  assign meta_layer = read_now ? '0 : meta_layer_q;
+  assign meta_bank = read_now ? input_bank : meta_bank_q;
+  assign meta_read = (read_now || meta_active_q) && job_i.layer_enable[meta_layer];
+  assign meta_read_addr = read_now ? MetaAddrWidth'({prb_now, meta_layer}) :
+      MetaAddrWidth'({meta_prb_q, meta_layer});
+  assign read_distance = $signed(
+      {2'b00, grid_i.symbol, 1'b0}
+  ) - $signed(
+      {2'b00, header_q[input_bank].position_time2}
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_active_q <= 1'b0;
+      meta_layer_q  <= '0;
+    end else if (flush_i) begin
+      meta_active_q <= 1'b0;
+      meta_layer_q  <= '0;
+    end else if (read_now || meta_active_q) begin
+      meta_active_q <= (meta_layer != LayerWidth'(MaxLayers - 1));
+      meta_layer_q  <= meta_layer + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_now) begin
+      meta_bank_q <= input_bank;
+      meta_prb_q <= prb_now;
+      meta_slot_q <= tag_in.slot;
+      meta_distance_q <= read_distance;
     end
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     localparam logic BankId = logic'(bank);
 
-    for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer
+    for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
       logic write;
       logic read;
 
-      assign write = weights_fire && !weights_i.header && (weights_i.bank == BankId) &&
-          job_i.layer_enable[layer];
-      assign read = read_now && (input_bank == BankId) && job_i.layer_enable[layer];
+      assign write = write_busy && (write_layer_q == '0) && (weights_i.bank == BankId) &&
+          pair_enable[pair];
+      assign read = read_now && (input_bank == BankId) && pair_enable[pair];
 
       ckd_ram_sp #(
-          .Words(RamWords),
-          .Width(RamWidth)
-      ) u_ram (
+          .Words(CarrierPrbs),
+          .Width(PairWidth)
+      ) u_weight_ram (
           .clk_i  (clk_i),
           .req_i  (write || read),
           .we_i   (write),
-          .addr_i (write ? RamAddrWidth'(weights_i.prb) : RamAddrWidth'(prb_now)),
-          .wdata_i(RamWidth'(write_word[layer])),
-          .rdata_o(read_row[bank][layer])
+          .addr_i (write ? PrbAddrWidth'(weights_i.prb) : PrbAddrWidth'(prb_now)),
+          .wdata_i(write_pair[pair]),
+          .rdata_o(read_pair[bank][pair])
       );
-
-      assign read_word[bank][layer] = read_row[bank][layer][$bits(word_t)-1:0];
     end
+
+    logic meta_write;
+    logic meta_bank_read;
+
+    assign meta_write = write_busy && (weights_i.bank == BankId) &&
+        job_i.layer_enable[write_layer_q];
+    assign meta_bank_read = meta_read && (meta_bank == BankId);
+
+    ckd_ram_sp #(
+        .Words(MetaWords),
+        .Width($bits(meta_t))
+    ) u_meta_ram (
+        .clk_i  (clk_i),
+        .req_i  (meta_write || meta_bank_read),
+        .we_i   (meta_write),
+        .addr_i (meta_write ? MetaAddrWidth'({weights_i.prb, write_layer_q}) : meta_read_addr),
+        .wdata_i(write_meta),
+        .rdata_o(read_meta[bank])
+    );
   end
 
   // grid and weight registers
@@ -391,15 +456,63 @@ module ckd_eq
   always_ff @(posedge clk_i) begin
     for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
       if (load_step[layer]) begin
-        w1_q[layer] <= read_word[tag_q[0].bank][layer].w;
-        meta_q[tag_q[0].slot][layer] <= '{
-            cfo: read_word[tag_q[0].bank][layer].cfo,
-            sinr: read_word[tag_q[0].bank][layer].sinr,
-            inv_beta_exp: read_word[tag_q[0].bank][layer].inv_beta_exp,
-            inv_beta: read_word[tag_q[0].bank][layer].inv_beta,
-            w_exp: read_word[tag_q[0].bank][layer].w_exp
-        };
+        w1_q[layer] <= read_pair[tag_q[0].bank][layer/2][(layer%2)*PairWidth/2+:PairWidth/2];
       end
+    end
+  end
+
+  // Meta words land one cycle after their read, the last layer's in time for
+  // the exponent shift of the prb's first RE. The cfo is registered and then
+  // multiplied by the distance, which is the same for every RE of the prb.
+  logic capture_q;
+  logic [LayerWidth-1:0] capture_layer_q;
+  logic capture_bank_q;
+  logic capture_slot_q;
+  logic signed [DistanceWidth-1:0] capture_distance_q;
+  logic drift_valid_q;
+  logic [LayerWidth-1:0] drift_layer_q;
+  logic drift_slot_q;
+  logic signed [DistanceWidth-1:0] drift_distance_q;
+  phase16_t drift_cfo_q;
+  meta_t captured;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q <= 1'b0;
+      drift_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      capture_q <= 1'b0;
+      drift_valid_q <= 1'b0;
+    end else begin
+      capture_q <= meta_read;
+      drift_valid_q <= capture_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (meta_read) begin
+      capture_layer_q <= meta_layer;
+      capture_bank_q <= meta_bank;
+      capture_slot_q <= read_now ? tag_in.slot : meta_slot_q;
+      capture_distance_q <= read_now ? read_distance : meta_distance_q;
+    end
+  end
+
+  assign captured = read_meta[capture_bank_q];
+
+  always_ff @(posedge clk_i) begin
+    if (capture_q) begin
+      meta_q[capture_slot_q][capture_layer_q].sinr <= captured.sinr;
+      meta_q[capture_slot_q][capture_layer_q].inv_beta_exp <= captured.inv_beta_exp;
+      meta_q[capture_slot_q][capture_layer_q].inv_beta <= captured.inv_beta;
+      meta_q[capture_slot_q][capture_layer_q].w_exp <= captured.w_exp;
+      drift_cfo_q <= captured.cfo;
+      drift_layer_q <= capture_layer_q;
+      drift_slot_q <= capture_slot_q;
+      drift_distance_q <= capture_distance_q;
+    end
+    if (drift_valid_q) begin
+      meta_q[drift_slot_q][drift_layer_q].cfo <= 16'(drift_cfo_q * drift_distance_q);
     end
   end
 
@@ -421,13 +534,6 @@ module ckd_eq
       sinr[0] = header_q[tag_q[Depth].bank].mean_sinr;
     end
   end
-  logic signed [DistanceWidth-1:0] distance;
-
-  assign distance = $signed(
-      {2'b00, tag_q[6].symbol, 1'b0}
-  ) - $signed(
-      {2'b00, header_q[tag_q[6].bank].position_time2}
-  );
 
   for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer_path
     logic [Depth:0] layer_step;
@@ -466,9 +572,8 @@ module ckd_eq
         .w_exp_i         (meta_q[tag_q[4].slot][layer].w_exp),
         .inv_beta_i      (inv_beta[layer]),
         .inv_beta_exp_i  (inv_beta_exp[layer]),
-        .cfo_i           (meta_q[tag_q[6].slot][layer].cfo),
-        .distance_i      (distance),
-        .slope_i         (header_q[tag_q[5].bank].slope.slope[layer]),
+        .drift_i         (meta_q[tag_q[7].slot][layer].cfo),
+        .slope_i         (slope_q.slope[layer]),
         .x_o             (x[layer])
     );
   end
@@ -523,8 +628,8 @@ module ckd_eq
     out_payload.last_of_symbol = skid_out.last_of_symbol;
     out_payload.last_of_job = skid_out.last_of_job;
     if (skid_out.last_of_job) begin
-      out_payload.sums  = header_q[skid_out.bank].sums;
-      out_payload.slope = header_q[skid_out.bank].slope;
+      out_payload.sums  = sums_q;
+      out_payload.slope = slope_q;
     end
   end
 
@@ -581,11 +686,35 @@ module ckd_eq
     accept |-> (prb_now < job_i.prb_count))
   else $error("ckd_eq: PRB beyond the allocation");
 
-  header_held_at_output :
+  logic last_in_flight;
+
+  always_comb begin
+    last_in_flight = skid_valid && skid_out.last_of_job;
+    for (int unsigned stage = 0; stage <= Depth; stage++) begin
+      if (valid_q[stage] && tag_q[stage].last_of_job) begin
+        last_in_flight = 1'b1;
+      end
+    end
+  end
+
+  sums_held_to_output :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    skid_valid && skid_out.last_of_job |->
-      !(weights_fire && weights_i.header && (weights_i.bank == skid_out.bank)))
-  else $error("ckd_eq: bank header replaced while its last RE waits at the output");
+    last_in_flight |-> !(weights_fire && weights_i.header))
+  else $error("ckd_eq: report sums replaced while the job's last RE is in flight");
+
+  slope_per_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    weights_fire && weights_i.header && (complete_q != '0) |-> (weights_i.slope == slope_q))
+  else $error("ckd_eq: segment header with a slope other than the job's");
+
+  meta_sequence_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) read_now |-> !meta_active_q)
+  else $error("ckd_eq: prb started before the previous meta words were read");
+
+  write_sequence_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    (write_layer_q != '0) |-> weights_valid_i && !weights_i.header)
+  else $error("ckd_eq: weights transfer left part way through its meta words");
 
   llr_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)

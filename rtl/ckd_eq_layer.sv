@@ -23,8 +23,7 @@ module ckd_eq_layer
     input logic [5:0] w_exp_i,
     input logic [15:0] inv_beta_i,
     input logic [5:0] inv_beta_exp_i,
-    input phase16_t cfo_i,
-    input logic signed [6:0] distance_i,
+    input phase16_t drift_i,
     input phase24_t slope_i,
     output cplx16_t x_o
 );
@@ -235,11 +234,10 @@ module ckd_eq_layer
     end
   end
 
-  // rotation phase: ramp restore and cfo over the distance to the position
+  // rotation phase: ramp restore and the prb's cfo drift
   logic [PhaseWidth-1:0] phi_acc_q;
   logic [PhaseWidth-1:0] phi_q;
   logic [15:0] ramp_q;
-  logic [15:0] drift_q;
   logic [15:0] psi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,11 +255,10 @@ module ckd_eq_layer
       phi_q <= first_i ? '0 : phi_acc_q;
     end
     if (step_i[6]) begin
-      ramp_q  <= 16'((PhaseHalf - phi_q) >> 8);
-      drift_q <= 16'(cfo_i * distance_i);
+      ramp_q <= 16'((PhaseHalf - phi_q) >> 8);
     end
     if (step_i[7]) begin
-      psi_q <= ramp_q - drift_q;
+      psi_q <= ramp_q - drift_i;
     end
   end
 

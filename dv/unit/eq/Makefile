@@ -35,10 +35,9 @@ $(BINARY): $(SOURCES) $(BENCH) | $(BUILD)
 	  $(SOURCES) $(BENCH) > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
 
 # waivers: SYNCASYNCNET because disable iff names the asynchronous reset;
-# VARHIDDEN because ckd_ram_sp instantiates itself for its leftover words;
 # UNUSEDPARAM because the package holds constants that only other units use
 lint:
-	verilator --lint-only -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM -Wno-VARHIDDEN --top-module ckd_eq $(SOURCES)
+	verilator --lint-only -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM --top-module ckd_eq $(SOURCES)
 	slang --top ckd_eq -Weverything $(SOURCES)
 
 $(BUILD):
