@@ -16,12 +16,10 @@ module ckd_llr_demap
   localparam int unsigned MaxBits = MaxQm / 2;
   localparam int unsigned XWidth = 17;
   localparam int unsigned KqWidth = 17;
-  localparam int unsigned KnWidth = 16;
   localparam int unsigned UProductWidth = XWidth + KqWidth;
   localparam int unsigned UWidth = 16;
   localparam int unsigned SinrWidth = 24;
-  localparam int unsigned HalfWidth = 12;
-  localparam int unsigned GainPartialWidth = HalfWidth + KnWidth;
+  localparam int unsigned TripleWidth = SinrWidth + 2;
   localparam int unsigned GainWidth = 39;
   localparam int unsigned CountWidth = $clog2(GainWidth + 1);
   localparam int unsigned MantWidth = 12;
@@ -48,7 +46,6 @@ module ckd_llr_demap
 
   // constellation constants by modulation
   logic [KqWidth-1:0] kq;
-  logic [KnWidth-1:0] kn;
   logic [2:0] bits;
   logic bpsk;
 
@@ -57,22 +54,18 @@ module ckd_llr_demap
     case (qm_i)
       4'd4: begin
         kq   = 17'd25905;
-        kn   = 16'd6554;
         bits = 3'd2;
       end
       4'd6: begin
         kq   = 17'd53090;
-        kn   = 16'd1560;
         bits = 3'd3;
       end
       4'd8: begin
         kq   = 17'd106811;
-        kn   = 16'd386;
         bits = 3'd4;
       end
       default: begin
         kq   = 17'd11585;
-        kn   = 16'd32768;
         bits = 3'd1;
       end
     endcase
@@ -89,8 +82,8 @@ module ckd_llr_demap
   // stage 1: products; odd pi/2-BPSK samples turn by -90 degrees first
   logic signed [Dims-1:0][XWidth-1:0] x_turned;
   logic signed [Dims-1:0][UProductWidth-1:0] u_product_q;
-  logic [GainPartialWidth-1:0] gain_low_q;
-  logic [GainPartialWidth-1:0] gain_high_q;
+  logic [SinrWidth-1:0] sinr1_q;
+  logic [TripleWidth-1:0] triple_q;
 
   always_comb begin
     if (bpsk && odd_i) begin
@@ -108,14 +101,44 @@ module ckd_llr_demap
         u_product_q[dim] <= UProductWidth'($signed(x_turned[dim])) *
             UProductWidth'($signed({1'b0, kq}));
       end
-      gain_low_q  <= GainPartialWidth'(sinr_i[HalfWidth-1:0]) * GainPartialWidth'(kn);
-      gain_high_q <= GainPartialWidth'(sinr_i[SinrWidth-1:HalfWidth]) * GainPartialWidth'(kn);
+      sinr1_q  <= sinr_i;
+      triple_q <= TripleWidth'(sinr_i) + (TripleWidth'(sinr_i) << 1);
     end
   end
 
-  // stage 2: level units and gain
+  // stage 2: level units and gain. Kn has pairs of adjacent ones, so with
+  // t = 3 * sinr: 6554 = t-terms at 11, 7 and 3 plus 2, 1560 = t-terms at 9
+  // and 3, 386 = a t-term at 7 plus 2, and 32768 is a shift.
   logic signed [Dims-1:0][UWidth-1:0] u2_q;
   logic [GainWidth-1:0] gain_q;
+  logic [GainWidth-1:0] triple;
+  logic [GainWidth-1:0] single;
+  logic [3:0][GainWidth-1:0] term;
+
+  assign triple = GainWidth'(triple_q);
+  assign single = GainWidth'(sinr1_q);
+
+  // one four-input sum, its terms chosen by modulation
+  always_comb begin
+    term = '0;
+    case (qm_i)
+      4'd4: begin
+        term[0] = triple << 11;
+        term[1] = triple << 7;
+        term[2] = triple << 3;
+        term[3] = single << 1;
+      end
+      4'd6: begin
+        term[0] = triple << 9;
+        term[1] = triple << 3;
+      end
+      4'd8: begin
+        term[0] = triple << 7;
+        term[1] = single << 1;
+      end
+      default: term[0] = single << 15;
+    endcase
+  end
 
   function automatic logic signed [UWidth-1:0] round_u(
       input logic signed [UProductWidth-1:0] value);
@@ -131,7 +154,7 @@ module ckd_llr_demap
       for (int unsigned dim = 0; dim < Dims; dim++) begin
         u2_q[dim] <= round_u(u_product_q[dim]);
       end
-      gain_q <= (GainWidth'(gain_high_q) << HalfWidth) + GainWidth'(gain_low_q);
+      gain_q <= term[0] + term[1] + term[2] + term[3];
     end
   end
 
@@ -278,7 +301,7 @@ module ckd_llr_demap
   // is 19 bits wide, because the low 10 bits of 1024 * mg * p/2 are zero.
   logic signed [Dims-1:0][MaxBits-1:0][ErrorWidth-1:0] error;
   logic signed [Dims-1:0][MaxBits-1:0][HalfLevelWidth-1:0] factor;
-  logic signed [Dims-1:0][MaxBits-1:0][ProductWidth-1:0] product_q;
+  logic signed [Dims-1:0][MaxBits-1:0][ProductWidth-1:0] product;
   logic [ShiftWidth-1:0] shift_q;
 
   always_comb begin
@@ -298,14 +321,35 @@ module ckd_llr_demap
   always_ff @(posedge clk_i) begin
     if (step_i[4]) begin
       shift_q <= ShiftWidth'(ShiftBase - 32'(exp4_q));
-      for (int unsigned dim = 0; dim < Dims; dim++) begin
-        for (int unsigned j = 0; j < MaxBits; j++) begin
-          if (bit_on[j] && !(bpsk && (dim != 0))) begin
-            product_q[dim][j] <= ProductWidth'($signed(factor[dim][j])) *
-                ProductWidth'($signed(error[dim][j]));
-          end
+    end
+  end
+
+  // The level distance of bit j is at most 2^(3-j) in magnitude (0 to 8 for
+  // the sign bit), so each bit's factor is one bit narrower than the last.
+  for (genvar dim = 0; dim < Dims; dim++) begin : g_dim
+    for (genvar j = 0; j < MaxBits; j++) begin : g_bit
+      localparam int unsigned FactorWidth = HalfLevelWidth - j;
+      localparam int unsigned BitProductWidth = ErrorWidth + FactorWidth;
+      logic signed [FactorWidth-1:0] narrow;
+      logic signed [BitProductWidth-1:0] product_q;
+
+      assign narrow = factor[dim][j][FactorWidth-1:0];
+
+      always_ff @(posedge clk_i) begin
+        if (step_i[4] && bit_on[j] && !(bpsk && (dim != 0))) begin
+          product_q <= BitProductWidth'(narrow) * BitProductWidth'($signed(error[dim][j]));
         end
       end
+
+      assign product[dim][j] = ProductWidth'(product_q);
+
+`ifndef SYNTHESIS
+      factor_fits :
+      assert property (@(posedge clk_i)
+        step_i[4] && bit_on[j] && !(bpsk && (dim != 0)) |->
+          (HalfLevelWidth'(narrow) == factor[dim][j]))
+      else $error("ckd_llr_demap: level distance of bit %0d beyond its factor width", j);
+`endif
     end
   end
 
@@ -335,7 +379,7 @@ module ckd_llr_demap
       for (int unsigned j = 0; j < MaxBits; j++) begin
         for (int unsigned dim = 0; dim < Dims; dim++) begin
           if (bit_on[j] && !(bpsk && (dim != 0))) begin
-            llr_q[2*j+dim] <= clamp_llr($signed(product_q[dim][j]), shift_q);
+            llr_q[2*j+dim] <= clamp_llr($signed(product[dim][j]), shift_q);
           end
         end
       end
