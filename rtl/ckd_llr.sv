@@ -47,6 +47,7 @@ module ckd_llr
   assign in_valid = job_i.dfts ? tdec_valid_i : eq_valid_i;
   assign in_data = job_i.dfts ? tdec_i : eq_i;
   assign advance = skid_ready;
+  // the job's last transfer waits until the report has read its sums
   assign in_ready = advance && (report_start_ready || !in_data.last_of_job);
   assign eq_ready_o = in_ready && !job_i.dfts;
   assign tdec_ready_o = in_ready && job_i.dfts;
@@ -182,7 +183,8 @@ module ckd_llr
       .rst_ni        (rst_ni),
       .flush_i       (flush_i),
       .job_i         (job_i),
-      .start_valid_i (accept && in_data.last_of_job),
+      .active_i      (in_valid),
+      .start_valid_i (in_valid && in_data.last_of_job && advance),
       .start_ready_o (report_start_ready),
       .sums_i        (in_data.sums),
       .slope_i       (in_data.slope),

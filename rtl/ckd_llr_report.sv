@@ -10,6 +10,7 @@ module ckd_llr_report
     input  logic         rst_ni,
     input  logic         flush_i,
     input  job_t         job_i,
+    input  logic         active_i,
     input  logic         start_valid_i,
     output logic         start_ready_o,
     input  report_sums_t sums_i,
@@ -31,17 +32,23 @@ module ckd_llr_report
   localparam int unsigned DbWidth = 17;
   localparam int unsigned ReportWidth = 16;
   localparam int unsigned DiffWidth = 20;
-  localparam int unsigned CfoSumWidth = 32;
-  localparam int unsigned CfoPartialWidth = 33;
+  localparam int unsigned HalfWidth = 17;
+  localparam int unsigned HalfProductWidth = 2 * HalfWidth;
   localparam int unsigned CfoProductWidth = 49;
   localparam int unsigned HzProductWidth = 32;
   localparam int unsigned TimingWidth = 26;
-  localparam int unsigned DenominatorOps = 2;
-  localparam int unsigned LogOps = DenominatorOps + 2 * MaxLayers;
+  localparam int unsigned LogDepth = 4;
+  localparam int unsigned CfoDepth = 6;
   localparam int unsigned OpWidth = 4;
-  localparam int unsigned StepWidth = 5;
-  localparam logic [StepWidth-1:0] CfoFirstStep = StepWidth'(8);
-  localparam logic [StepWidth-1:0] LastStep = StepWidth'(20);
+  localparam int unsigned StepWidth = 3;
+  localparam int unsigned ReadSteps = 2 * MaxLayers;
+  localparam int unsigned RecipStages = 5;
+  localparam logic [StepWidth-1:0] PrepLastStep = StepWidth'(RecipStages + 1);
+  localparam logic [StepWidth-1:0] RunLastStep = StepWidth'(ReadSteps - 1);
+  localparam logic [OpWidth-1:0] SinrCountOp = OpWidth'(0);
+  localparam logic [OpWidth-1:0] RsrpCountOp = OpWidth'(1);
+  localparam logic [OpWidth-1:0] FirstSinrOp = OpWidth'(2);
+  localparam logic [OpWidth-1:0] FirstRsrpOp = OpWidth'(2 + MaxLayers);
   localparam logic [DbAccWidth-1:0] Log2Step = DbAccWidth'(197283);
   localparam logic signed [DbWidth-1:0] DbZero = -DbWidth'(32768);
   localparam logic signed [DiffWidth-1:0] SinrOffset = DiffWidth'(6165);
@@ -66,20 +73,31 @@ module ckd_llr_report
 
   localparam log_table_t LogTable = build_log_table();
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ReportIdle,
+    ReportPrep,
+    ReportReady,
     ReportRun,
+    ReportRelease,
+    ReportDrain,
     ReportDone
   } report_state_e;
 
+  // The job constants (the decibels of the two counts and the reciprocal of
+  // the prb count) are formed once the job's first transfer arrives. The last
+  // transfer then waits at the input for the eight steps in which its sums
+  // and slope are read, so they are never copied.
   report_state_e state_q;
   logic [StepWidth-1:0] step_q;
-  report_sums_t sums_q;
-  slope_t slope_q;
-  logic start;
+  logic prep_first;
+  logic run_first;
+  logic start_fire;
+  logic pipes_empty;
 
-  assign start_ready_o = (state_q == ReportIdle);
-  assign start = start_valid_i && start_ready_o;
+  assign prep_first = (state_q == ReportIdle) && active_i;
+  assign run_first = (state_q == ReportReady) && start_valid_i;
+  assign start_ready_o = (state_q == ReportRelease);
+  assign start_fire = start_valid_i && start_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,14 +109,36 @@ module ckd_llr_report
     end else begin
       case (state_q)
         ReportIdle: begin
-          if (start) begin
+          if (prep_first) begin
+            state_q <= ReportPrep;
+            step_q  <= '0;
+          end
+        end
+        ReportPrep: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == PrepLastStep) begin
+            state_q <= ReportReady;
+          end
+        end
+        ReportReady: begin
+          if (run_first) begin
             state_q <= ReportRun;
             step_q  <= '0;
           end
         end
         ReportRun: begin
           step_q <= step_q + 1'b1;
-          if (step_q == LastStep) begin
+          if (step_q == RunLastStep) begin
+            state_q <= ReportRelease;
+          end
+        end
+        ReportRelease: begin
+          if (start_fire) begin
+            state_q <= ReportDrain;
+          end
+        end
+        ReportDrain: begin
+          if (pipes_empty) begin
             state_q <= ReportDone;
           end
         end
@@ -109,13 +149,6 @@ module ckd_llr_report
         end
         default: state_q <= ReportIdle;
       endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      sums_q  <= sums_i;
-      slope_q <= slope_i;
     end
   end
 
@@ -144,25 +177,23 @@ module ckd_llr_report
   end
 
   always_ff @(posedge clk_i) begin
-    if (start) begin
+    if (prep_first) begin
       sinr_count_q <= (PrbWidth + 3)'(job_i.prb_count) * (PrbWidth + 3)'(segments);
       rsrp_count_q <= (PrbWidth + 5)'(job_i.prb_count) * (PrbWidth + 5)'(job_i.num_positions) *
           (PrbWidth + 5)'(antennas);
     end
   end
 
-  // decibel pipeline, one operand per step
+  // decibel pipeline, one operand per step: the counts in the first two
+  // steps of the preparation, the sums in the eight steps of the run
   logic log_issue;
   logic [OpWidth-1:0] log_op;
   logic [SumWidth-1:0] log_operand;
+  logic [LogDepth-1:0] log_valid_q;
+  logic [LogDepth-1:0][OpWidth-1:0] log_op_q;
+  logic [SumWidth-1:0] log_operand_q;
   logic log_zero;
   logic [$clog2(SumWidth+1)-1:0] log_leading;
-  logic log_valid1_q;
-  logic log_valid2_q;
-  logic log_valid3_q;
-  logic [OpWidth-1:0] log_op1_q;
-  logic [OpWidth-1:0] log_op2_q;
-  logic [OpWidth-1:0] log_op3_q;
   logic log_zero1_q;
   logic log_zero2_q;
   logic [BitlenWidth-1:0] log_bitlen1_q;
@@ -170,59 +201,63 @@ module ckd_llr_report
   logic [DbAccWidth-1:0] log_octave2_q;
   logic [LogWidth-1:0] log_fraction2_q;
   logic signed [DbWidth-1:0] log_result3_q;
-  logic signed [LogOps-1:0][DbWidth-1:0] db_q;
+  logic signed [DbWidth-1:0] sinr_count_db_q;
+  logic signed [DbWidth-1:0] rsrp_count_db_q;
 
-  assign log_issue = (state_q == ReportRun) && (step_q < StepWidth'(LogOps));
-  assign log_op = OpWidth'(step_q);
+  assign log_issue = ((state_q == ReportPrep) && (step_q < StepWidth'(2))) ||
+      (state_q == ReportRun);
+  assign log_op = (state_q == ReportRun) ? FirstSinrOp + OpWidth'(step_q) : OpWidth'(step_q);
 
   always_comb begin
     case (log_op)
-      4'd0: log_operand = SumWidth'(sinr_count_q);
-      4'd1: log_operand = SumWidth'(rsrp_count_q);
-      4'd2, 4'd3, 4'd4, 4'd5: log_operand = SumWidth'(sums_q.sinr[log_op-4'd2]);
-      default: log_operand = sums_q.rsrp[2'(log_op-4'd6)];
+      SinrCountOp: log_operand = SumWidth'(sinr_count_q);
+      RsrpCountOp: log_operand = SumWidth'(rsrp_count_q);
+      4'd2, 4'd3, 4'd4, 4'd5: log_operand = SumWidth'(sums_i.sinr[2'(log_op-FirstSinrOp)]);
+      default: log_operand = sums_i.rsrp[2'(log_op-FirstRsrpOp)];
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_valid_q <= '0;
+    end else if (flush_i) begin
+      log_valid_q <= '0;
+    end else begin
+      log_valid_q <= {log_valid_q[LogDepth-2:0], log_issue};
+    end
+  end
+
+  // operand
+  always_ff @(posedge clk_i) begin
+    if (log_issue) begin
+      log_op_q[0]   <= log_op;
+      log_operand_q <= log_operand;
+    end
   end
 
   ckd_lzc #(
       .Width(SumWidth)
   ) u_lzc (
-      .value_i(log_operand),
+      .value_i(log_operand_q),
       .count_o(log_leading),
       .zero_o (log_zero)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      log_valid1_q <= 1'b0;
-      log_valid2_q <= 1'b0;
-      log_valid3_q <= 1'b0;
-    end else if (flush_i) begin
-      log_valid1_q <= 1'b0;
-      log_valid2_q <= 1'b0;
-      log_valid3_q <= 1'b0;
-    end else begin
-      log_valid1_q <= log_issue;
-      log_valid2_q <= log_valid1_q;
-      log_valid3_q <= log_valid2_q;
-    end
-  end
-
   // leading one and 8-bit mantissa
   always_ff @(posedge clk_i) begin
-    if (log_issue) begin
-      log_op1_q <= log_op;
+    if (log_valid_q[0]) begin
+      log_op_q[1] <= log_op_q[0];
       log_zero1_q <= log_zero;
       log_bitlen1_q <= BitlenWidth'(SumWidth - log_leading);
-      log_index1_q <= MantissaIndexWidth'((log_operand << log_leading) >>
+      log_index1_q <= MantissaIndexWidth'((log_operand_q << log_leading) >>
                                           (SumWidth - 1 - MantissaIndexWidth));
     end
   end
 
   // octave and table
   always_ff @(posedge clk_i) begin
-    if (log_valid1_q) begin
-      log_op2_q <= log_op1_q;
+    if (log_valid_q[1]) begin
+      log_op_q[2] <= log_op_q[1];
       log_zero2_q <= log_zero1_q;
       log_octave2_q <= DbAccWidth'(log_bitlen1_q - 1'b1) * Log2Step;
       log_fraction2_q <= LogTable[log_index1_q];
@@ -230,18 +265,46 @@ module ckd_llr_report
   end
 
   always_ff @(posedge clk_i) begin
-    if (log_valid2_q) begin
-      log_op3_q <= log_op2_q;
+    if (log_valid_q[2]) begin
+      log_op_q[3] <= log_op_q[2];
       log_result3_q <= log_zero2_q ? DbZero : DbWidth'(
           (log_octave2_q + DbAccWidth'(log_fraction2_q) + DbAccWidth'(1 << 7)) >> 8);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (log_valid3_q) begin
-      db_q[log_op3_q] <= log_result3_q;
+    if (log_valid_q[3] && (log_op_q[3] == SinrCountOp)) begin
+      sinr_count_db_q <= log_result3_q;
+    end
+    if (log_valid_q[3] && (log_op_q[3] == RsrpCountOp)) begin
+      rsrp_count_db_q <= log_result3_q;
     end
   end
+
+  // every sum becomes its field as it leaves the pipeline
+  function automatic logic signed [ReportWidth-1:0] decibel_report(
+      input logic signed [DbWidth-1:0] value, input logic signed [DbWidth-1:0] count,
+      input logic signed [DiffWidth-1:0] offset);
+    logic signed [DiffWidth-1:0] difference;
+    difference = DiffWidth'(value) - DiffWidth'(count) - offset;
+    if (difference > ReportMax) return ReportMax[ReportWidth-1:0];
+    if (difference < ReportMin) return ReportMin[ReportWidth-1:0];
+    return difference[ReportWidth-1:0];
+  endfunction
+
+  logic log_sum;
+  logic log_rsrp;
+  logic [1:0] log_layer;
+  logic signed [ReportWidth-1:0] log_field;
+
+  assign log_sum = log_valid_q[3] && (log_op_q[3] >= FirstSinrOp);
+  assign log_rsrp = (log_op_q[3] >= FirstRsrpOp);
+  assign log_layer = 2'(log_op_q[3] - (log_rsrp ? FirstRsrpOp : FirstSinrOp));
+  assign log_field = log_rsrp ? decibel_report(
+      log_result3_q, rsrp_count_db_q, RsrpOffset
+  ) : decibel_report(
+      log_result3_q, sinr_count_db_q, SinrOffset
+  );
 
   // mean cfo phase: reciprocal of the prb count
   logic [3:0] prb_bitlen;
@@ -263,8 +326,8 @@ module ckd_llr_report
   ckd_recip u_recip (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .en_i   (state_q == ReportRun),
-      .valid_i((state_q == ReportRun) && (step_q == '0)),
+      .en_i   (state_q == ReportPrep),
+      .valid_i((state_q == ReportPrep) && (step_q == '0)),
       .x_i    (prb_mantissa),
       .valid_o(recip_valid),
       .y_o    (recip_value)
@@ -276,32 +339,39 @@ module ckd_llr_report
     end
   end
 
-  // cfo per layer: sum * y, round by 15 + bN, then to Hz
+  // cfo per layer: sum * y from its two halves on one multiplier, round by
+  // 15 + bN, then to Hz
   logic cfo_issue;
   logic [1:0] cfo_layer;
-  logic signed [CfoSumWidth-1:0] cfo_sum;
-  logic [5:0] cfo_valid_q;
-  logic [4:0][1:0] cfo_layer_q;
-  logic signed [CfoPartialWidth-1:0] cfo_low_q;
-  logic signed [CfoPartialWidth-1:0] cfo_high_q;
+  logic cfo_high;
+  logic signed [31:0] cfo_sum;
+  logic [1:0] cfo_valid_q;
+  logic [CfoDepth-3:0] cfo_post_q;
+  logic [CfoDepth-1:0][1:0] cfo_layer_q;
+  logic [1:0] cfo_high_q;
+  logic signed [HalfWidth-1:0] cfo_half_q;
+  logic signed [HalfProductWidth-1:0] cfo_part_q;
+  logic signed [HalfProductWidth-1:0] cfo_low_q;
   logic signed [CfoProductWidth-1:0] cfo_product_q;
   logic signed [CfoProductWidth-1:0] cfo_floor_q;
   logic signed [ReportWidth-1:0] cfo_mean_q;
   logic signed [HzProductWidth-1:0] cfo_hz_q;
-  logic signed [MaxLayers-1:0][ReportWidth-1:0] cfo_report_q;
 
-  assign cfo_issue = (state_q == ReportRun) && (step_q >= CfoFirstStep) &&
-      (step_q < CfoFirstStep + StepWidth'(MaxLayers));
-  assign cfo_layer = 2'(step_q - CfoFirstStep);
-  assign cfo_sum = $signed(sums_q.cfo[cfo_layer]);
+  assign cfo_issue = (state_q == ReportRun);
+  assign cfo_layer = step_q[2:1];
+  assign cfo_high  = step_q[0];
+  assign cfo_sum   = $signed(sums_i.cfo[cfo_layer]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfo_valid_q <= '0;
+      cfo_post_q  <= '0;
     end else if (flush_i) begin
       cfo_valid_q <= '0;
+      cfo_post_q  <= '0;
     end else begin
-      cfo_valid_q <= {cfo_valid_q[4:0], cfo_issue};
+      cfo_valid_q <= {cfo_valid_q[0], cfo_issue};
+      cfo_post_q  <= {cfo_post_q[CfoDepth-4:0], cfo_valid_q[1] && cfo_high_q[1]};
     end
   end
 
@@ -313,52 +383,40 @@ module ckd_llr_report
   endfunction
 
   always_ff @(posedge clk_i) begin
+    // low half unsigned, then the signed high half
     if (cfo_issue) begin
-      cfo_low_q <= CfoPartialWidth'($signed(
-          {1'b0, cfo_sum[15:0]}
-      )) * CfoPartialWidth'($signed(
-          {1'b0, recip_q}
-      ));
-      cfo_high_q <= CfoPartialWidth'($signed(
-          cfo_sum[31:16]
-      )) * CfoPartialWidth'($signed(
-          {1'b0, recip_q}
-      ));
+      cfo_half_q <= cfo_high ? HalfWidth'($signed(cfo_sum[31:16])) : $signed({1'b0, cfo_sum[15:0]});
+      cfo_high_q[0] <= cfo_high;
       cfo_layer_q[0] <= cfo_layer;
     end
     if (cfo_valid_q[0]) begin
-      cfo_product_q  <= (CfoProductWidth'(cfo_high_q) <<< 16) + CfoProductWidth'(cfo_low_q);
+      cfo_part_q <= HalfProductWidth'(cfo_half_q) * HalfProductWidth'($signed({1'b0, recip_q}));
+      cfo_high_q[1] <= cfo_high_q[0];
       cfo_layer_q[1] <= cfo_layer_q[0];
     end
-    // rnd(x, 15 + bN) as a floor shift by one less, then add one and halve
-    if (cfo_valid_q[1]) begin
-      cfo_floor_q <= cfo_product_q >>> (5'd14 + 5'(prb_bitlen));
+    if (cfo_valid_q[1] && !cfo_high_q[1]) begin
+      cfo_low_q <= cfo_part_q;
+    end
+    if (cfo_valid_q[1] && cfo_high_q[1]) begin
+      cfo_product_q  <= (CfoProductWidth'(cfo_part_q) <<< 16) + CfoProductWidth'(cfo_low_q);
       cfo_layer_q[2] <= cfo_layer_q[1];
     end
-    if (cfo_valid_q[2]) begin
-      cfo_mean_q <= saturate_report((cfo_floor_q + CfoProductWidth'(1)) >>> 1);
+    // rnd(x, 15 + bN) as a floor shift by one less, then add one and halve
+    if (cfo_post_q[0]) begin
+      cfo_floor_q <= cfo_product_q >>> (5'd14 + 5'(prb_bitlen));
       cfo_layer_q[3] <= cfo_layer_q[2];
     end
-    if (cfo_valid_q[3]) begin
-      cfo_hz_q <= HzProductWidth'(cfo_mean_q) * HzProductWidth'($signed({1'b0, HzPerStep}));
+    if (cfo_post_q[1]) begin
+      cfo_mean_q <= saturate_report((cfo_floor_q + CfoProductWidth'(1)) >>> 1);
       cfo_layer_q[4] <= cfo_layer_q[3];
     end
-    if (cfo_valid_q[4]) begin
-      cfo_report_q[cfo_layer_q[4]] <=
-          saturate_report((CfoProductWidth'(cfo_hz_q) + CfoProductWidth'(1 << 14)) >>> 15);
+    if (cfo_post_q[2]) begin
+      cfo_hz_q <= HzProductWidth'(cfo_mean_q) * HzProductWidth'($signed({1'b0, HzPerStep}));
+      cfo_layer_q[5] <= cfo_layer_q[4];
     end
   end
 
-  // report assembly
-  function automatic logic signed [ReportWidth-1:0] decibel_report(
-      input logic signed [DbWidth-1:0] value, input logic signed [DbWidth-1:0] count,
-      input logic signed [DiffWidth-1:0] offset);
-    logic signed [DiffWidth-1:0] difference;
-    difference = DiffWidth'(value) - DiffWidth'(count) - offset;
-    if (difference > ReportMax) return ReportMax[ReportWidth-1:0];
-    if (difference < ReportMin) return ReportMin[ReportWidth-1:0];
-    return difference[ReportWidth-1:0];
-  endfunction
+  assign pipes_empty = (log_valid_q == '0) && (cfo_valid_q == '0) && (cfo_post_q == '0);
 
   function automatic logic signed [ReportWidth-1:0] timing_report(input phase24_t slope);
     logic signed [TimingWidth-1:0] rounded;
@@ -368,17 +426,28 @@ module ckd_llr_report
     return rounded[ReportWidth-1:0];
   endfunction
 
+  // report fields as they are formed; unused layers stay zero
   report_t report_q;
 
   always_ff @(posedge clk_i) begin
-    if ((state_q == ReportRun) && (step_q == LastStep)) begin
+    if (prep_first) begin
       report_q <= '0;
+    end
+    if (log_sum && job_i.layer_enable[log_layer]) begin
+      if (log_rsrp) begin
+        report_q.layer[log_layer].rsrp <= log_field;
+      end else begin
+        report_q.layer[log_layer].sinr <= log_field;
+      end
+    end
+    if (cfo_post_q[3] && job_i.layer_enable[cfo_layer_q[5]]) begin
+      report_q.layer[cfo_layer_q[5]].cfo <=
+          saturate_report((CfoProductWidth'(cfo_hz_q) + CfoProductWidth'(1 << 14)) >>> 15);
+    end
+    if (run_first) begin
       for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
         if (job_i.layer_enable[layer]) begin
-          report_q.layer[layer].sinr <= decibel_report(db_q[2+layer], db_q[0], SinrOffset);
-          report_q.layer[layer].rsrp <= decibel_report(db_q[6+layer], db_q[1], RsrpOffset);
-          report_q.layer[layer].timing <= timing_report(slope_q.slope[layer]);
-          report_q.layer[layer].cfo <= cfo_report_q[layer];
+          report_q.layer[layer].timing <= timing_report(slope_i.slope[layer]);
         end
       end
     end
@@ -389,10 +458,19 @@ module ckd_llr_report
   assign idle_o = (state_q == ReportIdle);
 
 `ifndef SYNTHESIS
-  pipes_drained :
+  constants_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    (state_q == ReportDone) |-> !log_valid3_q && (cfo_valid_q == '0) && !recip_valid)
-  else $error("ckd_llr_report: report raised before its pipelines drained");
+    run_first |-> (log_valid_q == '0) && !recip_valid)
+  else $error("ckd_llr_report: run started before the job constants were formed");
+
+  sums_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    (state_q == ReportRun) |-> $stable(
+      sums_i
+  ) && $stable(
+      slope_i
+  ))
+  else $error("ckd_llr_report: sums changed while they were read");
 
   report_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
