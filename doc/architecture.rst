@@ -129,7 +129,8 @@ Units
    * - ckd_eq
      - 4×4 complex weight apply, per-layer rotation restoring the timing ramp
        and removing CFO, bias removal
-     - weight RAM 2 banks × 4 layers × 320 words
+     - weight RAM per bank: 2 × 273 × 256 bits of weights and 1,092 × 68
+       bits of per-layer values
    * - ckd_tdec
      - IDFT of 12·2^a·3^b·5^c points up to 3,240 for single-layer DFT-s-OFDM;
        gated for CP-OFDM
@@ -356,7 +357,7 @@ before that job has written it.
      - 16 solves × 4 antennas × 128 bits
    * - weight RAM
      - ckd_eq
-     - 2 banks × 4 layers × 320 × 256 bits, 273 words of 196 bits used
+     - 2 banks × (2 × 273 × 256 bits and 1,092 × 68 bits)
    * - IDFT stage banks
      - ckd_tdec
      - 3,933 words × 36 bits over 23 banks
@@ -437,12 +438,24 @@ complete. Tag-only transfers and symbol tags wait in an 8-entry queue and
 rejoin the samples at the read side. The bank address, enable and data are
 registered one cycle before the RAM.
 
-The weight RAM of each bank and layer is 320 words deep, which is five whole
-64 × 256 macros, where a 273-word array would not fill whole macros. A layer
-word holds the four weights, the weight exponent, 1/β with
-its exponent, the SINR and the CFO. The segment header is held in flops per
-bank and is read at the output for the job's last RE, so the sums do not
-travel down the pipeline.
+Each bank of the weight RAM holds two arrays. The weights of a layer pair
+fill one 256-bit word per PRB, so each bank has two arrays of 273 words (five
+64 × 256 macros each), read together at the first RE of a PRB. The values of
+one layer (weight exponent, 1/β with its exponent, SINR and CFO, 68 bits) fill
+one word per PRB and layer, 1,092 words in ten 256 × 34 macros, read one layer
+per cycle from the first RE of the PRB on. The word of the fourth layer
+arrives in time for the exponent shift of that RE. The macros of both banks
+hold 501,760 bits, of which 428,064 are used (85 %). A PRB transfer from
+ckd_wgt writes one value word per cycle, so ckd_eq holds it for three cycles,
+which the 27-cycle solve interval hides.
+
+The CFO drift over the distance to the position is the same for every RE of a
+PRB, so it is formed when the value word is read, on one multiplier for the
+four layers, and it replaces the CFO in the slot register. The segment header
+keeps the position time and the DFT-s-OFDM means per bank. The slope and the
+report sums are held once, because every header of a job carries the job's
+slope and the sums of the last header cover the whole job. They are read at
+the output for the job's last RE, so the sums do not travel down the pipeline.
 
 Weight solver
 -------------
@@ -585,9 +598,20 @@ that follows a multiply goes into the next stage. A 32-bit add takes about
 ckd_llr forms the gain products without a wide multiply per bit. With
 d = s0 - s1 and p = s0 + s1 of a bit, both even,
 ``mg * mt = 4 * (d/2) * (mg * U - 1024 * mg * p/2)``. mg · U is formed once per
-dimension, and per bit only the 12 × 5 product mg · p/2 and the 5 × 29 product
-by d/2 remain. The rounding at 32 - eg is a floor shift by 29 - eg of that
-quarter product, followed by adding one and halving.
+dimension, and per bit only the 12 × 5 product mg · p/2 and the product by
+d/2 remain. d/2 of bit j lies within ±2^(3-j) (0 to 8 for the sign bit), so
+its factor is 5, 4, 3 and 2 bits wide for bits 0 to 3. The rounding at
+32 - eg is a floor shift by 29 - eg of that quarter product, followed by
+adding one and halving. The gain ``sinr * Kn`` is a sum of shifted terms of
+sinr and 3·sinr, because every Kn is a few pairs of adjacent ones
+(6554 = 3·2^11 + 3·2^7 + 3·2^3 + 2).
+
+The report of ckd_llr forms the decibels of the two counts and the reciprocal
+of the PRB count when the job's first transfer arrives. The job's last
+transfer then waits at the input for eight cycles, in which its sums enter
+the decibel pipeline and the two halves of each CFO sum pass one multiplier,
+so the sums are never copied into registers. Each field is written into the
+report as it leaves its pipeline.
 
 In three places an add is placed ahead of a multiply in the same stage.
 ckd_eq forms each complex product from three real products, and the 17-bit

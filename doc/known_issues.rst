@@ -93,9 +93,9 @@ Weaknesses
   that reach the kept ones when the magnitude needs all 38 bits, which the
   unit's ``magnitude_fits`` assertion excludes. The argument is written in
   the table; an equivalence proof did not finish in 15 minutes.
-* The ckd_eq weight RAM uses about 65 % of its macro bits (273 of 320 rows,
-  196 of 256 columns), because a PRB's weights are read in one cycle and a
-  273-word array does not tile the 64-word macros.
+* The ckd_eq weight RAM uses about 85 % of its macro bits (273 of 320 rows of
+  the weight arrays, 1,092 of 1,280 rows of the value arrays), because a
+  273-PRB carrier does not tile the 64-word and 256-word macros.
 * ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
   about 6e-5 low for a power-of-two PRB count, which moves the segment SINR
   by up to about 10 % above 30 dB.
