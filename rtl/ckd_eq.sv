@@ -36,7 +36,7 @@ module ckd_eq
   localparam int unsigned InvWidth = 16;
   localparam int unsigned TermWidth = 33;
   localparam int unsigned DistanceWidth = 7;
-  localparam int unsigned Depth = 12;
+  localparam int unsigned Depth = 11;
   localparam int unsigned SumWidth = 17;
   localparam int unsigned LayerWidth = $clog2(MaxLayers);
   localparam int unsigned Pairs = MaxLayers / 2;
@@ -525,12 +525,12 @@ module ckd_eq
   always_comb begin
     for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
       inv_beta[layer] = meta_q[tag_q[6].slot][layer].inv_beta;
-      inv_beta_exp[layer] = meta_q[tag_q[8].slot][layer].inv_beta_exp;
+      inv_beta_exp[layer] = meta_q[tag_q[7].slot][layer].inv_beta_exp;
       sinr[layer] = meta_q[tag_q[Depth].slot][layer].sinr;
     end
     if (job_i.dfts) begin
       inv_beta[0] = header_q[tag_q[6].bank].mean_inv_beta;
-      inv_beta_exp[0] = header_q[tag_q[8].bank].mean_inv_beta_exp;
+      inv_beta_exp[0] = header_q[tag_q[7].bank].mean_inv_beta_exp;
       sinr[0] = header_q[tag_q[Depth].bank].mean_sinr;
     end
   end
@@ -548,9 +548,9 @@ module ckd_eq
     end
 
     // every RE, dropped or not, advances the ramp accumulator
-    assign phase_step  = advance && valid_q[5] && job_i.layer_enable[layer];
-    assign table_step  = advance && (live[8] || live[9]) && job_i.layer_enable[layer];
-    assign rotate_step = advance && (live[10] || live[11]) && job_i.layer_enable[layer];
+    assign phase_step  = advance && valid_q[4] && job_i.layer_enable[layer];
+    assign table_step  = advance && (live[7] || live[8]) && job_i.layer_enable[layer];
+    assign rotate_step = advance && (live[9] || live[10]) && job_i.layer_enable[layer];
 
     ckd_eq_layer #(
         .TermWidth(TermWidth),
@@ -563,7 +563,7 @@ module ckd_eq
         .phase_step_i    (phase_step),
         .table_step_i    (table_step),
         .rotate_step_i   (rotate_step),
-        .first_i         (tag_q[5].first),
+        .first_i         (tag_q[4].first),
         .antenna_enable_i(job_i.antenna_enable),
         .w_i             (w1_q[layer]),
         .y_i             (y1_q),
@@ -572,7 +572,7 @@ module ckd_eq
         .w_exp_i         (meta_q[tag_q[4].slot][layer].w_exp),
         .inv_beta_i      (inv_beta[layer]),
         .inv_beta_exp_i  (inv_beta_exp[layer]),
-        .drift_i         (meta_q[tag_q[7].slot][layer].cfo),
+        .drift_i         (meta_q[tag_q[6].slot][layer].cfo),
         .slope_i         (slope_q.slope[layer]),
         .x_o             (x[layer])
     );

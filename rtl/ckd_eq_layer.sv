@@ -2,7 +2,7 @@ module ckd_eq_layer
   import ckd_pkg::*;
 #(
     parameter int unsigned TermWidth = 33,
-    parameter int unsigned Depth = 12
+    parameter int unsigned Depth = 11
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,8 +40,6 @@ module ckd_eq_layer
   localparam int unsigned WideWidth = AccWidth + ScaleUp;
   localparam int unsigned ShiftedWidth = 26;
   localparam int unsigned UWidth = 24;
-  localparam int unsigned HalfWidth = 12;
-  localparam int unsigned PartialWidth = HalfWidth + InvWidth;
   localparam int unsigned ProductWidth = UWidth + InvWidth;
   localparam int unsigned BiasedWidth = 18;
   localparam int unsigned OutWidth = 16;
@@ -172,31 +170,17 @@ module ckd_eq_layer
     end
   end
 
-  // bias removal, u * ib as two partial products
-  logic [PartialWidth-1:0] low_re_q;
-  logic [PartialWidth-1:0] low_im_q;
-  logic signed [PartialWidth-1:0] high_re_q;
-  logic signed [PartialWidth-1:0] high_im_q;
+  // bias removal
   logic signed [ProductWidth-1:0] biased_re_q;
   logic signed [ProductWidth-1:0] biased_im_q;
-  logic signed [PartialWidth-1:0] inverse;
+  logic signed [InvWidth:0] inverse;
 
-  assign inverse = $signed(PartialWidth'(inv_beta_i));
+  assign inverse = $signed({1'b0, inv_beta_i});
 
   always_ff @(posedge clk_i) begin
     if (step_i[6]) begin
-      low_re_q  <= PartialWidth'(u_re_q[HalfWidth-1:0]) * PartialWidth'(inv_beta_i);
-      low_im_q  <= PartialWidth'(u_im_q[HalfWidth-1:0]) * PartialWidth'(inv_beta_i);
-      high_re_q <= PartialWidth'($signed(u_re_q[UWidth-1:HalfWidth])) * inverse;
-      high_im_q <= PartialWidth'($signed(u_im_q[UWidth-1:HalfWidth])) * inverse;
-    end
-    if (step_i[7]) begin
-      biased_re_q <= (ProductWidth'(high_re_q) <<< HalfWidth) + ProductWidth'($signed(
-          {1'b0, low_re_q}
-      ));
-      biased_im_q <= (ProductWidth'(high_im_q) <<< HalfWidth) + ProductWidth'($signed(
-          {1'b0, low_im_q}
-      ));
+      biased_re_q <= ProductWidth'(u_re_q) * ProductWidth'(inverse);
+      biased_im_q <= ProductWidth'(u_im_q) * ProductWidth'(inverse);
     end
   end
 
@@ -224,11 +208,11 @@ module ckd_eq_layer
   cplx16_t o_q;
 
   always_ff @(posedge clk_i) begin
-    if (step_i[8]) begin
+    if (step_i[7]) begin
       scaled_re_q <= scale_bias(biased_re_q, inv_beta_exp_i - 1'b1);
       scaled_im_q <= scale_bias(biased_im_q, inv_beta_exp_i - 1'b1);
     end
-    if (step_i[9]) begin
+    if (step_i[8]) begin
       o_q.i <= round_o(scaled_re_q);
       o_q.q <= round_o(scaled_im_q);
     end
@@ -254,10 +238,10 @@ module ckd_eq_layer
     if (phase_step_i) begin
       phi_q <= first_i ? '0 : phi_acc_q;
     end
-    if (step_i[6]) begin
+    if (step_i[5]) begin
       ramp_q <= 16'((PhaseHalf - phi_q) >> 8);
     end
-    if (step_i[7]) begin
+    if (step_i[6]) begin
       psi_q <= ramp_q - drift_i;
     end
   end
@@ -328,7 +312,7 @@ module ckd_eq_layer
 
   inverse_exponent_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    step_i[8] |-> (inv_beta_exp_i != '0))
+    step_i[7] |-> (inv_beta_exp_i != '0))
   else $error("ckd_eq_layer: inverse bias exponent of zero");
 
 `endif
