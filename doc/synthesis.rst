@@ -185,10 +185,10 @@ included. Registers count edge-triggered flops.
      - 2 (in the unit top, not measured)
      - 699
    * - ckd_eq
-     - 240,533
-     - 8,357
+     - 184,910
+     - 7,308
      - 40
-     - 720
+     - 642
    * - ckd_tdec
      - 292,827
      - 12,358
