@@ -83,6 +83,12 @@ Missed targets
   setup slack. Its six stage slots and final point keep about 80 adders per
   slot in the butterflies, and 2,808 flops hold stage banks of 15 words or
   fewer, which the RAM wrappers keep in flops below 4,096 bits.
+* ckd_eq synthesized alone (``make synth SYNTH_TOPS=ckd_eq``) holds 184,910
+  cells, 7,308 flip-flops and 40 macros, with 642 ps of setup slack. Its 48
+  multipliers of the 4×4 weight apply, 12 of the rotation and 8 of the bias
+  removal each serve one layer of one RE position in every cycle, because
+  the architecture's rate is one RE position per cycle. Only the CFO drift is
+  formed once per PRB, on one shared multiplier.
 
 Weaknesses
 ----------
