@@ -89,6 +89,11 @@ Missed targets
   removal each serve one layer of one RE position in every cycle, because
   the architecture's rate is one RE position per cycle. Only the CFO drift is
   formed once per PRB, on one shared multiplier.
+* ckd_llr synthesized alone (``make synth SYNTH_TOPS=ckd_llr``) holds 119,122
+  cells and 4,983 flip-flops, with 366 ps of setup slack. Each of its four
+  demappers forms eight bit metrics of one RE position in every cycle, with a
+  product, a rounding shift and a clamp per bit, because four layers of
+  256QAM need all 32 in every cycle.
 
 Weaknesses
 ----------

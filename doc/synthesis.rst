@@ -195,10 +195,10 @@ included. Registers count edge-triggered flops.
      - 64
      - 815
    * - ckd_llr
-     - 142,127
-     - 5,841
+     - 119,122
+     - 4,983
      - 0
-     - 805
+     - 366
    * - sum
      - 2,420,043
      - 126,995
