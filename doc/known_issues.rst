@@ -100,6 +100,17 @@ Missed targets
   keeps 24 more. Fewer would need
   a slower filter, and at half rate pass 2 of use case 1 would take about
   6,500 cycles longer (two positions of 3,276 RE positions).
+* ckd_eq synthesized alone (``make synth SYNTH_TOPS=ckd_eq``) holds 184,910
+  cells, 7,308 flip-flops and 40 macros, with 642 ps of setup slack. Its 48
+  multipliers of the 4×4 weight apply, 12 of the rotation and 8 of the bias
+  removal each serve one layer of one RE position in every cycle, because
+  the architecture's rate is one RE position per cycle. Only the CFO drift is
+  formed once per PRB, on one shared multiplier.
+* ckd_llr synthesized alone (``make synth SYNTH_TOPS=ckd_llr``) holds 119,122
+  cells and 4,983 flip-flops, with 366 ps of setup slack. Each of its four
+  demappers forms eight bit metrics of one RE position in every cycle, with a
+  product, a rounding shift and a clamp per bit, because four layers of
+  256QAM need all 32 in every cycle.
 
 Weaknesses
 ----------
@@ -110,9 +121,9 @@ Weaknesses
   that reach the kept ones when the magnitude needs all 38 bits, which the
   unit's ``magnitude_fits`` assertion excludes. The argument is written in
   the table; an equivalence proof did not finish in 15 minutes.
-* The ckd_eq weight RAM uses about 65 % of its macro bits (273 of 320 rows,
-  196 of 256 columns), because a PRB's weights are read in one cycle and a
-  273-word array does not tile the 64-word macros.
+* The ckd_eq weight RAM uses about 85 % of its macro bits (273 of 320 rows of
+  the weight arrays, 1,092 of 1,280 rows of the value arrays), because a
+  273-PRB carrier does not tile the 64-word and 256-word macros.
 * ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
   about 6e-5 low for a power-of-two PRB count, which moves the segment SINR
   by up to about 10 % above 30 dB.

@@ -197,20 +197,20 @@ edge-triggered flops.
      - 2
      - 193
    * - ckd_eq
-     - 240,533
-     - 8,357
+     - 184,910
+     - 7,308
      - 40
-     - 720
+     - 642
    * - ckd_tdec
      - 178,483
      - 7,877
      - 75
      - 1,223
    * - ckd_llr
-     - 142,127
-     - 5,841
+     - 119,122
+     - 4,983
      - 0
-     - 805
+     - 366
    * - sum
      - 2,281,979
      - 123,818
