@@ -13,16 +13,17 @@ PROOFS ?= gate completion
 
 .PHONY: formal clean
 
-formal: $(foreach proof,$(PROOFS),$(BUILD)/$(proof).il)
+formal: $(foreach proof,$(PROOFS),$(BUILD)/$(proof)_cut.il)
 	@status=0; for proof in $(PROOFS); do \
 	  start=$$(date +%s); \
 	  sby -f -d $(BUILD)/top_$$proof top.sby $$proof > $(BUILD)/top_$$proof.log 2>&1; \
 	  seconds=$$(( $$(date +%s) - start )); \
-	  depth=$$(grep -o 'Checking assertions in step [0-9]*' $(BUILD)/top_$$proof.log | tail -1 | grep -o '[0-9]*$$'); \
+	  frame=$$(sed -n 's/.*engine_0: *\([0-9]*\) : .*/\1/p' $(BUILD)/top_$$proof.log | sort -n | tail -1); \
+	  proved=$$(grep -c 'Proved output' $(BUILD)/top_$$proof/engine_0/logfile.txt 2>/dev/null); \
 	  if grep -q "DONE (PASS" $(BUILD)/top_$$proof.log; then \
 	    echo "PASS: top $$proof, $${seconds} s"; \
 	  else \
-	    echo "FAIL: top $$proof, last step checked $${depth:-none}, $${seconds} s (see $(BUILD)/top_$$proof.log)"; \
+	    echo "FAIL: top $$proof, undecided at pdr frame $${frame:-none} with $${proved:-0} assertions proved, $${seconds} s (see $(BUILD)/top_$$proof.log)"; \
 	    status=1; \
 	  fi; \
 	done; exit $$status
@@ -36,6 +37,11 @@ $(BUILD)/%.il: $(SOURCES) fv_gate_check.sv fv_gate_bind.sv $(RTL) declock_memory
 	  hierarchy -top fv_top; proc; flatten; opt_clean; formalff -declockgate; opt_clean; \
 	  write_rtlil $(BUILD)/$*_gated.il"
 	python3 declock_memory.py $(BUILD)/$*_gated.il $@
+
+# cut points, then only the cone of the properties is kept
+$(BUILD)/%_cut.il: $(BUILD)/%.il cut_%.ys cone.ys
+	cd $(CURDIR) && yosys -q -l $(BUILD)/$*_cut.log -p "read_rtlil $(BUILD)/$*.il; script cut_$*.ys; \
+	  tee -q -o $(BUILD)/$*_cut_stat.txt stat; write_rtlil $@"
 
 clean:
 	rm -rf $(BUILD)

@@ -60,10 +60,19 @@ module fv_top
 
   assign rst_n = reset_count_q == 2'd3;
 
-  // descriptors the harness allows
+  // descriptors the harness allows; the completion proof keeps the one taken in reset
+  logic [DescBits-1:0] desc_held_q;
+  logic [DescBits-1:0] desc_bits;
   desc_t desc;
 
-  assign desc = desc_t'(desc_i);
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      desc_held_q <= desc_i;
+    end
+  end
+
+  assign desc_bits = Completion ? desc_held_q : desc_i;
+  assign desc = desc_t'(desc_bits);
 
   always_comb begin
     assume (!desc.dfts);
@@ -73,6 +82,17 @@ module fv_top
       assume (desc.prb_count == prb_t'(1));
       assume (desc.num_antennas == 3'd1);
       assume (desc.num_layers == 3'd1);
+    end
+  end
+
+  // LLR arrays lie outside the completion ring, so a ring write is always a record
+  localparam addr_t RingEnd = RecordBase + addr_t'(2 * RecordBytes);
+  localparam int unsigned LlrSpan = 4096;
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+      assume ((AxiAddrWidth + 1)'(desc.llr_base[stream]) + LlrSpan <= (AxiAddrWidth + 1)'(RecordBase)
+              || desc.llr_base[stream] >= RingEnd);
     end
   end
 
@@ -103,7 +123,7 @@ module fv_top
       .rst_ni   (rst_n),
       .axi_req_i(axi_req),
       .axi_rsp_o(axi_rsp),
-      .desc_i   (desc_i),
+      .desc_i   (desc_bits),
       .data_i   (data_i),
       .stall_i  (stall_i)
   );
@@ -127,8 +147,22 @@ module fv_top
       .script_done_o(script_done)
   );
 
-  // cycles from the doorbell to the record's write response
-  localparam int unsigned CountWidth = $clog2(Bound + 2);
+  // record written: the response of a write burst into the completion ring
+  logic record_burst_q;
+  logic record_written;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      record_burst_q <= 1'b0;
+    end else if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      record_burst_q <= (axi_req.aw.addr >= RecordBase) && (axi_req.aw.addr < RingEnd);
+    end
+  end
+
+  assign record_written = record_burst_q && axi_rsp.b_valid && axi_req.b_ready;
+
+  // cycles since the doorbell, held at Bound
+  localparam int unsigned CountWidth = $clog2(Bound + 1);
 
   logic counting_q;
   logic record_seen_q;
@@ -142,11 +176,11 @@ module fv_top
     end else begin
       if (doorbell) begin
         counting_q <= 1'b1;
-      end
-      if (counting_q && !record_seen_q && count_q != CountWidth'(Bound + 1)) begin
+        count_q    <= CountWidth'(1);
+      end else if (counting_q && count_q != CountWidth'(Bound)) begin
         count_q <= count_q + 1'b1;
       end
-      if (counting_q && irq) begin
+      if (counting_q && record_written) begin
         record_seen_q <= 1'b1;
       end
     end
@@ -154,8 +188,9 @@ module fv_top
 
   always_ff @(posedge clk_i) begin
     if (rst_n && Completion) begin
-      record_in_bound : assert (record_seen_q || count_q <= CountWidth'(Bound));
-      record_written : cover (record_seen_q);
+      record_in_bound :
+      assert (!counting_q || count_q != CountWidth'(Bound) || record_seen_q || record_written);
+      record_reached : cover (record_seen_q);
     end
   end
 

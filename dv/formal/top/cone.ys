@@ -1,0 +1,15 @@
+# cone of the properties and assumptions, first by cell, then by bit
+select -set cone t:$check %ci*
+delete @cone %n
+opt_clean
+memory_map
+opt -fast
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+opt_clean
+select -set cone t:$check %ci*
+delete @cone %n
+opt_clean
+opt -fast
