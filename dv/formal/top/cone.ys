@@ -2,14 +2,14 @@
 select -set cone t:$check %ci*
 delete @cone %n
 opt_clean
-memory_map
-opt -fast
+memory_map -keepdc
+opt -keepdc -fast
 techmap
-opt -fast
+opt -keepdc -fast
 setundef -undriven -anyseq
 setundef -anyseq
 opt_clean
 select -set cone t:$check %ci*
 delete @cone %n
 opt_clean
-opt -fast
+opt -keepdc -fast
