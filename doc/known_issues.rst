@@ -32,10 +32,14 @@ Failing tests
    * - Test
      - Failure
    * - ``make formal``, proofs ``top`` gate and ``top`` completion
-     - Undecided: each stops at its time limit long before its depth, so
-       neither "no valid reaches a gated unit" nor the completion bound of a
-       small job is proven. The gate property holds in every simulation
-       through the concurrent assertions in ``ckd_top``.
+     - Undecided: abc pdr on the reduced models ends at its time limit, the
+       gate proof after 1,200 s at frame 85 with 5 of its 22 assertions
+       proved (about 25 minutes in all) and the completion proof after 600 s
+       at frame 37 (about 22 minutes in all). Neither "no valid reaches a
+       gated unit" nor the completion bound of a small job is proven, and the
+       bound of 2,000 cycles is a choice from simulation, not a derived
+       figure. The gate property holds in every simulation through the
+       concurrent assertions in ``ckd_top``.
 
 Missed targets
 --------------

@@ -363,56 +363,136 @@ PASS. A proof that times out or stops short of its depth fails.
      - no inter-unit stream is valid while its consumer's clock enable is low
        (the 22 streams of ckd_top)
      - ckd_top with one antenna, one layer, MaxPrbs 2, a two-entry queue,
-       MaxReads 2 and MaxWrites 2; depth 800, which covers the register
-       setup and a one-PRB job of 644 cycles (the hint below); nothing cut
-     - FAIL: time limit of 600 s reached after step 13 of 800, no
-       counterexample up to step 13 (``make formal``)
+       MaxReads 2 and MaxWrites 2; unbounded (abc pdr); every RAM read and
+       every multiplier product cut
+     - FAIL: undecided at its 1,200 s limit, at pdr frame 85 with 5 of the
+       22 assertions proved (``make formal``)
    * - ``top`` completion
-     - a job raises its record interrupt within 2,000 cycles of the doorbell
-     - ckd_top with one antenna, one layer and MaxPrbs 2 on a memory whose
-       every wait ends after at most 2 cycles; every descriptor with one PRB,
-       one antenna, one layer, CP-OFDM and slot sequence 0; depth 2,060;
-       nothing cut
-     - FAIL: time limit of 600 s reached after step 10 of 2,060, no
-       counterexample up to step 10 (``make formal``)
+     - the record of a one-PRB job is written within 2,000 cycles of the
+       doorbell
+     - the configuration above on a memory whose every wait ends after at
+       most 2 cycles; every descriptor with one PRB, one antenna, one layer,
+       CP-OFDM and slot sequence 0 whose LLR arrays lie outside the
+       completion ring; unbounded (abc pdr); RAM macro reads cut except the
+       residual FIFO of ckd_fint_resid
+     - FAIL: undecided at its 600 s limit, at pdr frame 37
+       (``make formal``)
 
 The top-level proofs run ckd_top as it is built, with its own control path.
 The harness under ``dv/formal/top`` supplies the memory, the register writes
 and the reset, and touches the design only at the ports of ckd_top and, for
 the gate property, at the stream nets between its units. The memory serves one
 read burst and one write burst at a time, in order, with OKAY responses. Its
-read data is free on every beat, except that a descriptor read returns a free
+read data is free on every beat, except that a descriptor read returns a
 descriptor that the harness restricts as stated above, and every handshake
-waits a free number of cycles up to the memory's limit. The register script
-sets the completion ring base, both rings to two entries, the JOB_DONE and
-JOB_ERROR interrupts, CTRL.ENABLE and then DRING_PROD to 1, which is the
-doorbell. In the gate proof the script is followed by writes of free data, at
-free times, to ABORT, CTRL, DRING_PROD and SLOT_READY. DFT-s-OFDM descriptors
-are excluded, so the proofs do not reach the sequence path. Each clock gate
-becomes a clock enable of the flip-flops and memory write ports behind it
-(``formalff -declockgate`` and ``dv/formal/top/declock_memory.py``), so the
-model has one clock.
+waits a free number of cycles up to the memory's limit. In the gate proof each
+descriptor read returns a new free descriptor. In the completion proof the
+descriptor is drawn once, in reset, so every beat of the fetch comes from the
+same descriptor. The register script sets the completion ring base, both rings
+to two entries, the JOB_DONE and JOB_ERROR interrupts, CTRL.ENABLE and then
+DRING_PROD to 1, which is the doorbell. In the gate proof the script is
+followed by writes of free data, at free times, to ABORT, CTRL, DRING_PROD and
+SLOT_READY. DFT-s-OFDM descriptors are excluded, so the proofs do not reach the
+sequence path. Each clock gate becomes a clock enable of the flip-flops and
+memory write ports behind it (``formalff -declockgate`` and
+``dv/formal/top/declock_memory.py``), so the model has one clock.
 
-The completion bound has no concurrent assertion in the RTL, because it
-depends on the memory's latency. The bound of 2,000 cycles was chosen from a
-simulation hint: ``case_carrier_edges`` finishes its one-PRB, one-position
-job 644 cycles after the descriptor fetch. A one-PRB job with four positions
-and 256QAM takes longer, and only the proof can confirm the bound.
+The completion monitor counts cycles from the doorbell, which is the cycle of
+the DRING_PROD write response. It takes the record as written when the memory
+returns the write response of a burst into the completion ring, and the
+assertion fails when the count reaches the bound without one. A proof
+therefore shows that the record's write response returns at most 2,000 cycles
+after the doorbell. The LLR arrays of all four streams are kept outside the
+ring, so that no LLR burst can be taken for the record. The completion bound
+has no concurrent assertion in the RTL, because it depends on the memory's
+latency. The wait limit of 2 cycles is the harness's choice. The bound was
+chosen from a simulation hint, not derived: ``case_carrier_edges`` finishes
+its one-PRB, one-position job 644 cycles after the descriptor fetch, and a
+one-PRB job with four positions and 256QAM takes longer. Only a decided proof
+can confirm the bound.
 
-Neither top-level proof reaches its depth. With 33,500 cells and 1.2 Mbit of
-memory in the model, each BMC step takes about 18 s, so the gate proof would
-need hours to cover a small job. A cone-of-influence reduction from the
-assertions, with cells split to single bits, removed no multiplier, because
-memories hold samples next to control flags and a memory enters the cone
-whole. Cutting every multiplier would not help the completion proof either,
-because the multipliers of ckd_cmd_decode compute the LLR byte counts that
-decide when a job commits.
+Cuts
+~~~~
+
+Before SymbiYosys reads a model, ``cut_gate.ys`` or ``cut_completion.ys`` and
+then ``cone.ys`` reduce it. A cut point (yosys ``cutpoint``) replaces the output
+of a cell with a value that is free in every cycle. The reduced model can
+therefore do everything the design can do, and a proof on it holds for the
+design, while a counterexample may be spurious and must be checked on the
+design. After the cuts, everything outside the cone of the assertions and
+assumptions is removed, first cell by cell and then, once the memories left
+are mapped to flip-flops and every cell is split into gates, bit by bit.
+
+Stored data and products feed control in a few places. The job queue RAM of
+ckd_cmd_ring holds the descriptor head. The FIFOs of ckd_dma hold the read
+order, the descriptor beats, burst spans, segments, commands, write bursts, W
+beats and write responses.
+The residual FIFO of ckd_fint_resid holds the column and pass-end flags that
+pace the residual stream. ckd_wgt carries control bits in its tag FIFO and its
+LDL arrays, and ckd_tdec keeps its entries in a FIFO. ckd_ls, ckd_fint,
+ckd_fint_resid and ckd_cov find a subcarrier's PRB, and ckd_fint a position's
+first pilot, through a product. The gate proof cuts all of these too, which
+only adds behaviours. The completion proof cannot, because a free flag can
+stop a job, so it cuts only the RAM macros other than the residual FIFO and
+keeps every product. Whether the data of another macro reaches the completion
+cone has not been checked, and a counterexample there would first have to be
+checked for that.
+
+The figures below are yosys ``stat`` counts of the models in
+``build/formal_top``, all in the gate configuration but the last. The step
+times were measured on a machine shared with other jobs, the 7 s on a first
+version of the gate model with the same cuts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Model
+     - Cells
+     - Step time
+   * - elaborated, clock gates as enables (1,460,637 memory bits in 288
+       memories, 601 multipliers)
+     - 38,802
+     - about 18 s a BMC step (smtbmc with yices)
+   * - RAM reads and products cut, cone by cell
+     - 18,043
+     - not run
+   * - RAM reads and products cut, cone by bit (``top`` gate)
+     - 37,058
+     - about 7 s a BMC step at steps 8 to 22 (smtbmc with yices)
+   * - RAM macros but the residual FIFO and products cut, the other memories
+       kept, cone by bit
+     - 61,853
+     - about 50 s a frame near frame 75 (abc bmc3)
+   * - RAM macros but the residual FIFO cut, the other memories and the
+       products kept, cone by bit (``top`` completion)
+     - 70,495
+     - not run as BMC
+
+No bounded run can reach the several hundred cycles of a small job at these
+step times, so both proofs use abc pdr and are unbounded. The gate model has
+3,449 flip-flops and the completion model 16,620.
+
+On the gate model pdr proves five assertions within 33 frames: those on the
+descriptor request, the record request and the gather and pilot commands,
+which ckd_cmd raises only inside windows that also open the consumer's gate,
+and the one on the sequence fill, which stays idle because DFT-s-OFDM
+descriptors are excluded. The other 17 need invariants that tie one unit's
+pipeline to another unit's idle flag and to the phase flags of ckd_cmd_seq,
+and pdr found none of them in 1,200 s. A model that kept the control memories
+and cut only the RAM macros and the products proved the same five in 40
+minutes. The completion property cannot fail before the count reaches 2,000,
+so pdr has to find an invariant that ties the count to the job's progress
+through every unit. It reached frame 37 in about 9 minutes of pdr, and a run
+of this kind is not expected to close without helper invariants.
 
 The proofs that fit in CI run from ``make test`` (target ``formal-ci``): the
 ``dmrs_jump`` and ``dma`` proofs, about 3.5 minutes together on a shared
-machine. The top-level proofs run only under ``make formal``. Each one ends at
-its 600 s limit, most of it spent preparing the model, and a run long enough
-to reach its depth would take hours, far past the ten minutes that CI allows.
+machine. The top-level proofs run only under ``make formal``. Reducing the
+model takes about 4 minutes for the gate proof and 12 minutes and 7.8 GB for
+the completion proof, and SymbiYosys then stops them at 1,200 s and 600 s, so
+the two take about 25 and 22 minutes, far past the ten minutes that CI
+allows.
 
 Mutation
 --------

@@ -8,7 +8,8 @@ completion
 
 [options]
 mode prove
-timeout 1200
+gate: timeout 1200
+completion: timeout 600
 
 [engines]
 abc pdr
