@@ -90,9 +90,11 @@ module fv_top
   localparam int unsigned LlrSpan = 4096;
 
   always_comb begin
-    for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
-      assume ((AxiAddrWidth + 1)'(desc.llr_base[stream]) + LlrSpan <= (AxiAddrWidth + 1)'(RecordBase)
-              || desc.llr_base[stream] >= RingEnd);
+    if (Completion) begin
+      for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+        assume ((AxiAddrWidth + 1)'(desc.llr_base[stream]) + LlrSpan <=
+                (AxiAddrWidth + 1)'(RecordBase) || desc.llr_base[stream] >= RingEnd);
+      end
     end
   end
 
