@@ -32,7 +32,7 @@ result on the design as it stands, with the make target that ran them.
        top-level test ``coef_job``; proof ``top`` gate.
      - Assertions hold in every top-level test run and ``coef_job`` passes
        (``make tb-test``). The proof fails: abc pdr ends at its 1,200 s
-       limit at frame 85 with 5 of the 22 assertions proved (``make formal``).
+       limit at frame 93 with 5 of the 22 assertions proved (``make formal``).
    * - DR-2
      - The timing slope stopped in tint, so eq had nothing to restore the ramp
        with and every RE kept a phase of θ·k (0.19 rad per subcarrier at 1 µs).

@@ -33,9 +33,9 @@ Failing tests
      - Failure
    * - ``make formal``, proofs ``top`` gate and ``top`` completion
      - Undecided: abc pdr on the reduced models ends at its time limit, the
-       gate proof after 1,200 s at frame 85 with 5 of its 22 assertions
-       proved (about 25 minutes in all) and the completion proof after 600 s
-       at frame 37 (about 22 minutes in all). Neither "no valid reaches a
+       gate proof after 1,200 s at frame 93 with 5 of its 22 assertions
+       proved (about 24 minutes in all) and the completion proof after 600 s
+       at frame 49 (about 22 minutes in all). Neither "no valid reaches a
        gated unit" nor the completion bound of a small job is proven, and the
        bound of 2,000 cycles is a choice from simulation, not a derived
        figure. The gate property holds in every simulation through the

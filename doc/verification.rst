@@ -365,7 +365,7 @@ PASS. A proof that times out or stops short of its depth fails.
      - ckd_top with one antenna, one layer, MaxPrbs 2, a two-entry queue,
        MaxReads 2 and MaxWrites 2; unbounded (abc pdr); every RAM read and
        every multiplier product cut
-     - FAIL: undecided at its 1,200 s limit, at pdr frame 85 with 5 of the
+     - FAIL: undecided at its 1,200 s limit, at pdr frame 93 with 5 of the
        22 assertions proved (``make formal``)
    * - ``top`` completion
      - the record of a one-PRB job is written within 2,000 cycles of the
@@ -375,7 +375,7 @@ PASS. A proof that times out or stops short of its depth fails.
        CP-OFDM and slot sequence 0 whose LLR arrays lie outside the
        completion ring; unbounded (abc pdr); RAM macro reads cut except the
        residual FIFO of ckd_fint_resid
-     - FAIL: undecided at its 600 s limit, at pdr frame 37
+     - FAIL: undecided at its 600 s limit, at pdr frame 49
        (``make formal``)
 
 The top-level proofs run ckd_top as it is built, with its own control path.
@@ -458,7 +458,7 @@ version of the gate model with the same cuts.
      - 18,043
      - not run
    * - RAM reads and products cut, cone by bit (``top`` gate)
-     - 37,058
+     - 35,010
      - about 7 s a BMC step at steps 8 to 22 (smtbmc with yices)
    * - RAM macros but the residual FIFO and products cut, the other memories
        kept, cone by bit
@@ -473,7 +473,7 @@ No bounded run can reach the several hundred cycles of a small job at these
 step times, so both proofs use abc pdr and are unbounded. The gate model has
 3,449 flip-flops and the completion model 16,620.
 
-On the gate model pdr proves five assertions within 33 frames: those on the
+On the gate model pdr proves five assertions within 30 frames: those on the
 descriptor request, the record request and the gather and pilot commands,
 which ckd_cmd raises only inside windows that also open the consumer's gate,
 and the one on the sequence fill, which stays idle because DFT-s-OFDM
@@ -483,15 +483,15 @@ and pdr found none of them in 1,200 s. A model that kept the control memories
 and cut only the RAM macros and the products proved the same five in 40
 minutes. The completion property cannot fail before the count reaches 2,000,
 so pdr has to find an invariant that ties the count to the job's progress
-through every unit. It reached frame 37 in about 9 minutes of pdr, and a run
+through every unit. It reached frame 49 in about 9 minutes of pdr, and a run
 of this kind is not expected to close without helper invariants.
 
 The proofs that fit in CI run from ``make test`` (target ``formal-ci``): the
 ``dmrs_jump`` and ``dma`` proofs, about 3.5 minutes together on a shared
 machine. The top-level proofs run only under ``make formal``. Reducing the
-model takes about 4 minutes for the gate proof and 12 minutes and 7.8 GB for
+model takes about 3 minutes for the gate proof and 10 minutes and 7.8 GB for
 the completion proof, and SymbiYosys then stops them at 1,200 s and 600 s, so
-the two take about 25 and 22 minutes, far past the ten minutes that CI
+the two take about 24 and 22 minutes, far past the ten minutes that CI
 allows.
 
 Mutation
