@@ -757,7 +757,10 @@ streams that end them: the channel transfer that carries ``last_of_est`` ends
 estimation (ckd_dmrs, ckd_ls and ckd_fint close, ckd_wgt and ckd_eq open), the
 segment header with ``last`` ends the solves (ckd_wgt, ckd_tint and ckd_cov
 close), and the first data gather taken by ckd_dma starts detection (ckd_eq,
-ckd_llr and, for DFT-s-OFDM, ckd_tdec open). ckd_dmrs closes once its last pilot
+ckd_llr and, for DFT-s-OFDM, ckd_tdec open). ckd_cmd offers the data gathers
+only once estimation has ended, because ckd_dma takes gather commands well
+ahead of its reads, and a data gather taken during estimation would open
+ckd_eq and ckd_llr for the whole estimation phase. ckd_dmrs closes once its last pilot
 command is taken. Every gate is open in the flush cycle that ends a job and
 while the block is in reset, so each unit clears its state with a running
 clock. An assertion in ``ckd_top``

@@ -248,6 +248,7 @@ module ckd_cmd_seq
 
   gather_cmd_t gather_next;
   logic pilot_last;
+  logic est_done_q;
   logic gather_load;
   logic pilot_load;
   logic issuing;
@@ -255,9 +256,11 @@ module ckd_cmd_seq
   assign issuing = (state_q == SeqRun);
   assign pilot_last = (3'(pilot_index_q) + 3'd1 >= job_view.num_positions);
   // the FIR coefficients are used from the second estimation pass on, so its commands wait
-  // for the copy of the job's bank
+  // for the copy of the job's bank; data gathers wait for the end of estimation, because
+  // ckd_eq and ckd_llr are clocked from the first data gather that ckd_dma takes
   assign gather_load = issuing && !gather_done_q && (!gather_valid_q || gather_ready_i) &&
-      (coef_ready_i || (gather_pass_q == PassEst1));
+      (coef_ready_i || (gather_pass_q == PassEst1)) &&
+      (est_done_q || (gather_pass_q != PassData));
   assign pilot_load = issuing && !pilot_done_q && (!pilot_valid_q || pilot_cmd_ready_i);
 
   always_comb begin
@@ -579,7 +582,6 @@ module ckd_cmd_seq
   // phases of the running job, marked from the streams that end them: the last channel
   // estimate ends estimation, the last segment header ends the solves, and the first data
   // gather taken by ckd_dma starts detection
-  logic est_done_q;
   logic solve_done_q;
   logic data_started_q;
 

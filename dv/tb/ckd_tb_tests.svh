@@ -235,7 +235,7 @@ task automatic test_reset_traffic();
   mem.hold_read_ids[ReadIdGrid] = 1;
   enable();
   submit(3);
-  wait_grid_reads(3);
+  wait_grid_reads(2);
   wait_cycles($urandom_range(40, 1));
   if (mem.outstanding() == 0) fail("no transaction outstanding at the reset");
   note($sformatf("reset with %0d transactions outstanding", mem.outstanding()));
