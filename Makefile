@@ -50,8 +50,9 @@ elab:
 unit-test: model-deps
 	@dv/run_suite.sh $(UNIT_DIRS)
 
-test: model-deps
-	@dv/run_suite.sh tb-all model-test $(UNIT_DIRS) formal-ci mutants
+# the cases are made once here, because two suite items read them
+test: model-deps cases
+	@dv/run_suite.sh tb-all coverage model-test $(UNIT_DIRS) formal-ci mutants
 
 # one suite item, so the testbench is built once for both
 .PHONY: tb-all
