@@ -14,10 +14,6 @@ Features not built
 
    * - Feature
      - State
-   * - Coverage in CI
-     - ``make coverage`` runs outside ``make test``, because its build and
-       run take about half an hour on a shared machine (doc/verification.rst,
-       Coverage). It measures the top-level tests only.
    * - Synthesis and layout
      - ``make synth`` of the whole ``ckd_top`` has not run to the end
        (doc/synthesis.rst), so the block's size and its paths between units

@@ -696,16 +696,21 @@ Coverage
 --------
 
 ``make coverage`` builds the top-level testbench a second time with
-Verilator's line, branch, toggle and covergroup coverage
-(``--coverage-line --coverage-toggle --coverage-user``), runs on it the tests
-of ``make tb-test`` with their seeds, one coverage database per test, and
-merges the databases with ``verilator_coverage`` into
-``build/cov/merged.dat``. It also writes annotated RTL sources to
-``build/cov/annotated``. ``dv/coverage_summary.py`` reads the merged database
-and writes ``build/cov/summary.txt``. The functional figures come from the
-database because Verilator's ``get_coverage()`` returns zero. A test that
-fails still contributes its coverage, and the target fails after the summary.
-Coverage is not part of ``make test``.
+Verilator's line, branch and covergroup coverage
+(``--coverage-line --coverage-user``, and ``--coverage-toggle`` as well with
+``COV_TOGGLE=1``), runs on it the tests of ``make tb-test`` with their seeds,
+one coverage database per test, and merges the databases with
+``verilator_coverage`` into ``build/cov/merged.dat``. It also writes annotated
+RTL sources to ``build/cov/annotated``. ``dv/coverage_summary.py`` reads the
+merged database and writes ``build/cov/summary.txt``. The functional figures
+come from the database because Verilator's ``get_coverage()`` returns zero.
+
+The target is part of ``make test`` and fails if a test fails, if less than
+90 % of the RTL's line points or of its branch points are hit, or if a
+functional bin is not hit and is not listed with its reason in
+``dv/tb/coverage_waivers.txt``. The 90 % applies to the RTL as a whole, and
+the units below it are listed with the other low figures below. Toggle
+coverage is reported when asked for and is not checked.
 
 Line and toggle coverage count the RTL under ``rtl`` only.
 ``dv/tb/coverage.vlt`` switches them off for the testbench and for the
@@ -903,7 +908,7 @@ Results
      - Value
      - Measured by
    * - Use case 1 job, descriptor fetch to record (limit 90,000)
-     - 78,745 cycles
+     - 78,959 cycles
      - ``make tb-test``, ``case_full_band_uc1``
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
      - 8.1 %
@@ -946,7 +951,7 @@ Not yet run or written
 ----------------------
 
 ``make coverage`` measures the top-level tests only, and the unit benches
-are not in its figures. It runs outside ``make test``. The top-level proofs
+are not in its figures. The top-level proofs
 are written but undecided (see Formal proofs). The accuracy sweeps use only the two channels of
 ``dv/tests/cases/accuracy``. The four-layer channel keeps a raw bit error rate
 of 1 % to 3 % on most layers even at 30 dB, so the sign agreement limit applies

@@ -59,7 +59,8 @@ whole design into Yosys and fails on a latch, a combinational loop or an
 undriven or multiply driven net. `test` installs the Python packages the model
 imports (py3gpp, pytest) into a virtual environment under build/, runs the
 model's own tests, every unit bench, the top-level testbench on the model's
-cases and the directed tests, the use case 2 accuracy cases at a reduced size,
+cases and the directed tests, the same tests again on a coverage build checked
+against the coverage targets, the use case 2 accuracy cases at a reduced size,
 the unit-level SymbiYosys proofs and every mutant. `make formal` runs every
 proof, `make mutants` the mutants alone and `make accuracy` the
 full accuracy sweep, as doc/verification.rst describes. `make synth` runs the
@@ -93,7 +94,7 @@ doc/known_issues.rst lists what does not work yet.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 78,745 cycles | `make tb-test`, `case_full_band_uc1` |
+| Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 78,959 cycles | `make tb-test`, `case_full_band_uc1` |
 | Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.1 % | `make tb-test`, `light_load` |
 | Use case 5, the job after an abort with bursts in flight against the same job run alone | identical LLR image and record, no write outside the LLR regions, at 5 abort points for each of 4 seeds | `make tb-test`, `abort_in_flight` |
 | LLRs and records of every model case (CP-OFDM and DFT-s-OFDM) against the fixed-point model | within 1 LSB on every case | `make tb-test` |
