@@ -590,15 +590,16 @@ carry a waiver, each with its reason. ``make mutants`` fails on any
 survivor without a waiver, any undecided run and any harness error.
 
 The first draw of 30 rows was run once on the design before its size work.
-That work removed the lines of three rows (m11 in ckd_ls, m27 and m28 in
-ckd_tdec_bfly), which left the table, and a second draw with the same seed
-appended three rows (m31 to m33, from the groups with the most candidates).
-The size work on ckd_cov removed the line of m19, which left the table, and a
-third draw (``draw.py --per-unit 0 --extra 1``) appended m34 in ckd_dma, so the
-table holds 30 rows, 17 of them control. In the last runs on the present
-design (the mutant rows of a clean-clone CI run, m31 alone after its bench
-check was added, and m12, m18, m20 and m34 after the ckd_ls and ckd_cov size
-work) 29 rows were killed and m17 survives with its waiver.
+The size work removed the lines of seven rows, and each left the table: m11
+in ckd_ls, m27 and m28 in ckd_tdec_bfly, m19 in ckd_cov_resid, m07 in
+ckd_dma_gather (its line moved into ckd_dma_lanes), and m35 in ckd_wgt_out.
+Later draws with the same seed only appended rows: m31 to m33 from the groups
+with the most candidates, then one row at a time (``draw.py --per-unit 0
+--extra 1``) m34 in ckd_dma_read, m35 and m36 in ckd_wgt_out. The table holds
+30 rows, 18 of them control. On the present design ``make mutants`` with
+three jobs killed 28 rows, left m17 with its waiver and found the line of m35
+gone. m36 was drawn after that run and was killed when run alone
+(``dv/mutants/run.py --ids m36``).
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -620,8 +621,8 @@ work) 29 rows were killed and m17 survives with its waiver.
      - 0
      - ``dv/unit/decode``
    * - ckd_dma
-     - 5
-     - 5
+     - 4
+     - 4
      - 0
      - ``dv/unit/dma``
    * - ckd_dmrs
@@ -689,8 +690,8 @@ CI runs every row (target ``mutants``) from ``make test``, with
 half the cores as parallel jobs. One row takes 40 s to 5 minutes, most of it the
 bench's Verilator build. The last run of the 30 rows (``make mutants``, mostly
 with one job) took about 55 minutes on a shared, heavily loaded machine. On
-the present design ``make mutants`` with four jobs on eight cores, beside
-``make formal-ci``, took about 8 minutes and killed 29 rows, with m17 waived.
+the present design ``make mutants`` with three jobs on eight cores, beside a
+synthesis run, took 9 minutes 18 s.
 
 Coverage
 --------
