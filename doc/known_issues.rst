@@ -14,11 +14,10 @@ Features not built
 
    * - Feature
      - State
-   * - Synthesis and layout
-     - ``make synth`` of the whole ``ckd_top`` has not run to the end
-       (doc/synthesis.rst), so the block's size and its paths between units
-       are known only from units synthesized alone. ``make pnr`` does not
-       exist yet.
+   * - Layout
+     - ``make pnr`` does not exist, so no figure after placement or routing
+       is known. The synthesis report takes the synchronized reset as an
+       ideal net and leaves out its recovery and removal checks.
 
 Failing tests
 -------------
@@ -42,12 +41,15 @@ Failing tests
 Missed targets
 --------------
 
-* Size and leakage budget. The units synthesized alone (doc/synthesis.rst)
-  sum to about 2.28 million cells and 124,000 flip-flops, against the
-  architecture's budget of 1.2 million cells and macros and 80,000
-  flip-flops for ``make synth`` of ``ckd_top``. The sum is not a top-level
-  figure, because the top has not been synthesized to the end. The largest
-  units are ckd_wgt, ckd_fint, ckd_tdec, ckd_eq and ckd_cov.
+* Size and leakage budget. ``make synth`` of ``ckd_top`` gives 1,669,449
+  cells and macros and 88,998 flip-flops, against the architecture's budget
+  of 1.2 million and 80,000 (doc/synthesis.rst has the figures by unit). After
+  two rounds of size work on every unit, the items below are what is left.
+  The largest units are ckd_wgt, ckd_fint, ckd_eq, ckd_tdec and
+  ckd_cov. Within a unit, ``make synth`` keeps each stage module as a module
+  of its own, so no optimization crosses a stage boundary. ckd_fint and
+  ckd_wgt synthesized flat as tops of their own come to 241,333 and 338,786
+  cells, against 278,731 and 395,942 in the top's run.
 * ckd_ls (115,159 cells) and ckd_cov (162,057 cells) keep the multipliers
   that one RE per cycle needs. In pass 2 of use case 1 every RE carries the
   pilots of two layers on four antennas and every RE is a residual RE, so
@@ -86,11 +88,12 @@ Missed targets
   flip-flops. Going further needs a transform that reads several samples of a
   symbol from RAM per cycle instead of a delay-feedback chain.
 
-* Coverage of lines and branches (``make coverage``). ckd_cmd reaches 88.2 %
-  of its line points and ckd_llr 89.0 % of its branch points, below the 90 %
-  of the requirements. The misses lie in ckd_cmd_regs and ckd_cmd_decode and
-  in the demapper and report formatter of ckd_llr, and their cause is not
-  established. doc/verification.rst lists them with the other low figures.
+* Coverage of lines and branches per unit (``make coverage``). The RTL as a
+  whole reaches 95.1 % of its line points and 95.3 % of its branch points,
+  but ckd_cmd reaches 88.5 % of its lines and ckd_llr 89.6 % of its branches.
+  The misses lie in ckd_cmd_regs and ckd_cmd_decode and in the demapper and
+  report formatter of ckd_llr, and their cause is not established.
+  doc/verification.rst lists them with the other low figures.
 * ckd_fint is still among the largest units. Synthesized alone (``make
   synth SYNTH_TOPS=ckd_fint``) it holds 241,333 cells and 12,111
   flip-flops, with 709 ps of setup slack. Most of its cells are multipliers

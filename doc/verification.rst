@@ -790,113 +790,90 @@ bins, because Verilator ignores ``binsof``.
 
 .. list-table:: Code coverage of the RTL (``make coverage``, points in parentheses)
    :header-rows: 1
-   :widths: 22 26 26 26
+   :widths: 30 35 35
 
    * - Unit
      - Line
      - Branch
-     - Toggle
    * - ckd_top
      - 100.0 % (1)
      - no branch
-     - 96.5 % (3,052)
    * - ckd_cmd
-     - 88.2 % (254)
-     - 98.3 % (242)
-     - 94.7 % (10,772)
+     - 88.5 % (262)
+     - 98.8 % (256)
    * - ckd_dma
-     - 100.0 % (176)
-     - 100.0 % (200)
-     - 98.4 % (17,542)
+     - 100.0 % (184)
+     - 100.0 % (194)
    * - ckd_dmrs
      - 100.0 % (73)
      - 100.0 % (92)
-     - 99.0 % (11,012)
    * - ckd_ls
-     - 98.2 % (56)
      - 97.0 % (66)
-     - 99.9 % (14,236)
+     - 96.9 % (98)
    * - ckd_fint
-     - 99.2 % (120)
-     - 97.3 % (148)
-     - 99.6 % (12,660)
+     - 97.3 % (149)
+     - 95.3 % (190)
    * - ckd_tint
-     - 100.0 % (71)
+     - 100.0 % (66)
      - 100.0 % (96)
-     - 99.0 % (8,054)
    * - ckd_cov
-     - 98.1 % (105)
-     - 98.5 % (130)
-     - 99.5 % (12,224)
+     - 95.0 % (101)
+     - 97.7 % (128)
    * - ckd_wgt
-     - 98.9 % (374)
-     - 91.9 % (346)
-     - 98.9 % (57,040)
+     - 97.8 % (320)
+     - 93.4 % (316)
    * - ckd_eq
-     - 100.0 % (65)
-     - 90.4 % (104)
-     - 99.7 % (8,154)
+     - 100.0 % (77)
+     - 92.1 % (126)
    * - ckd_tdec
-     - 92.6 % (444)
-     - 90.4 % (446)
-     - 95.2 % (44,058)
+     - 91.2 % (445)
+     - 91.5 % (448)
    * - ckd_llr
-     - 97.9 % (97)
-     - 89.0 % (118)
-     - 98.6 % (7,124)
+     - 98.1 % (105)
+     - 89.6 % (144)
    * - leaf library
-     - 92.3 % (326)
-     - 95.4 % (458)
-     - 78.8 % (59,706)
+     - 94.8 % (307)
+     - 96.0 % (420)
    * - all RTL
-     - 95.5 % (2,162)
-     - 94.8 % (2,446)
-     - 93.7 % (265,634)
+     - 95.1 % (2,156)
+     - 95.3 % (2,508)
 
+The figures are those of the coverage run in a clean-clone ``make test``.
 The functional groups have 208 bins, and 206 are hit. The two bins left are
-the abort in the solves without ckd_llr, alone and with a read burst in flight.
-They cannot be reached on this design. ckd_dma takes the first data gather of
-a job as soon as estimation ends, which opens ckd_llr in the same phase as
-ckd_wgt, so the enables never show the solves without ckd_llr (the gate
-pattern of the solves with estimation closed is hit). The ``abort_in_flight``
-test still aborts during the solves, placed by the ckd_wgt counter, and
-``abort_cg`` counts those aborts as aborts in detection.
+the abort in the solves without ckd_llr, alone and with a read burst in
+flight, and they are waived. ckd_cmd offers the first data gather of a job
+only when estimation ends, and ckd_llr opens when ckd_dma takes it, in the
+same phase as ckd_wgt, so the enables never show the solves without ckd_llr.
+The ``abort_in_flight`` test still aborts during the solves, placed by the
+ckd_wgt counter, and ``abort_cg`` counts those aborts as aborts in detection.
 
-Units below the 90 % of lines and branches that the requirements set for
-coverage, and other low figures, with what the tests leave out. The RTL is not
-read by the verification, so the points are named by their file, and
+The whole RTL meets the 90 % of lines and branches. Units below it, and other
+low figures, with what the tests leave out. The RTL is not read by the
+verification, so the points are named by their file, and
 ``build/cov/annotated`` shows them in the source.
 
-* ckd_cmd, 88.2 % of lines. The misses are 21 of the 74 line points of
-  ckd_cmd_regs and 8 of the 65 of ckd_cmd_decode. ``case_large_rings``
-  (2^15-entry rings above 4 GB, slot numbers near the wrap) did not move
-  them, so they are not in the ring size, base or ``SLOT_READY`` paths. The
-  toggle points left in these files are mostly bits that cannot move in this
-  testbench (alignment bits, ring base bits above the 48-bit address,
-  AXI4-Lite address bits outside the 4 KB window, AxPROT) and the top bits of
-  the stream byte counts. The cause of the line misses is not established.
-* ckd_llr, 89.0 % of branches: 6 of the 46 branch points of ckd_llr_demap
-  and 7 of the 54 of ckd_llr_report are never taken. The demapper's constellation
-  level and gain signals keep some bits constant, so the cases do not reach
-  every demapping region at every gain.
-* ckd_tdec, 92.6 % of lines and 90.4 % of branches, most of the misses in
-  ckd_tdec_bfly (31 of 64 branch points) and in the twiddle package (20 of 55
-  line points). The transform sizes run are N = 1 to 6, 8, 9, 10, 12, 15, 16,
-  18, 24, 25, 27, 30, 32, 36, 45, 60, 64, 75, 81, 100, 125, 128, 135, 225,
-  243, 250, 256 and 270 PRBs, which leaves 20 of the 53 valid sizes, so some
-  butterfly arms and twiddle table rows may belong to sizes not in the cases.
-* ckd_wgt and ckd_eq, 91.9 % and 90.4 % of branches, just above the limit.
-  In ckd_eq_layer, 24 of the 56 toggle points of ``inverse`` are never hit.
-* Leaf library, 78.8 % of toggles. ckd_lzc alone leaves 11,349 of its 16,618
-  toggle points unhit, because the values it normalizes span a narrow range
-  of leading-zero counts in the cases. Without ckd_lzc the library toggles
-  96.9 % of its points.
+* ckd_cmd, 88.5 % of lines. The misses lie in ckd_cmd_regs and
+  ckd_cmd_decode. ``case_large_rings`` (2^15-entry rings above 4 GB, slot
+  numbers near the wrap) did not move them, so they are not in the ring
+  size, base or ``SLOT_READY`` paths. Their cause is not established.
+* ckd_llr, 89.6 % of branches, with the misses in ckd_llr_demap and
+  ckd_llr_report. The demapper's constellation level and gain signals keep
+  some bits constant, so the cases do not reach every demapping region at
+  every gain.
+* ckd_tdec, 91.2 % of lines and 91.5 % of branches, most of the misses in
+  ckd_tdec_bfly and the twiddle package. The cases run 33 of the 53 valid
+  DFT-s-OFDM sizes, so some butterfly arms and twiddle rows may belong to
+  sizes not run.
+* Toggle coverage (``COV_TOGGLE=1``) was last measured before the size work
+  of ckd_eq, ckd_llr, ckd_fint and ckd_tint was merged: 93.7 % of the RTL's
+  toggle points, and 78.8 % of the leaf library's, of which ckd_lzc alone
+  left 11,349 of its 16,618 points unhit because the values it normalizes
+  span a narrow range of leading-zero counts.
 
-``make coverage`` took 14 minutes 12 s on a shared machine with a load of
-about 25 on eight cores: about 10 minutes for the 75 tests on two jobs and
-4 minutes for the merge and the annotation. Building the coverage
-testbench took a further 18 minutes 43 s at that load, against 17 minutes for
-the plain testbench at the same time. The 75 coverage databases take 2.6 GB.
+In the clean-clone ``make test`` the coverage item, build included, ran
+beside the other suite items. With toggle coverage, ``make coverage`` took
+about 14 minutes to run and 19 minutes to build on a machine with a load of
+about 25 on eight cores, and its 75 databases took 2.6 GB.
 
 Results
 -------
@@ -939,10 +916,9 @@ Results
    * - ckd_wgt initiation interval (limit 32 cycles)
      - 32 cycles
      - ``make unit-test``, ``dv/unit/wgt``
-   * - RTL line, branch and toggle coverage of the top-level tests (line and
-       branch target 90 %)
-     - 95.5 %, 94.8 % and 93.7 %; ckd_cmd 88.2 % of lines and ckd_llr
-       89.0 % of branches below the target
+   * - RTL line and branch coverage of the top-level tests (target 90 %)
+     - 95.1 % and 95.3 %; ckd_cmd 88.5 % of lines and ckd_llr 89.6 % of
+       branches below the target
      - ``make coverage``
    * - Functional cover points of the top-level tests
      - 206 of 208 bins
