@@ -16,8 +16,8 @@ Features not built
      - State
    * - Layout
      - ``make pnr`` does not exist, so no figure after placement or routing
-       is known. The synthesis report takes the synchronized reset as an
-       ideal net and leaves out its recovery and removal checks.
+       is known. The synthesis report leaves out the recovery and removal
+       checks of the synchronized reset.
 
 Failing tests
 -------------
@@ -50,6 +50,19 @@ Missed targets
   of its own, so no optimization crosses a stage boundary. ckd_fint and
   ckd_wgt synthesized flat as tops of their own come to 241,333 and 338,786
   cells, against 278,731 and 395,942 in the top's run.
+* Setup at 2.78 ns in ``make synth`` of ``ckd_top``: the paths from the reset
+  synchronizer into the bank requests of ckd_tdec's reorder RAMs fail by up
+  to 29.4 ns, because ckd_tdec_reorder gates each request with the synchronized
+  reset (``port_request_q[bank] && rst_ni``), and before placement that reset
+  is one unbuffered net with tens of thousands of loads. Every other unit's
+  worst path meets with at least 803.7 ps. Two fixes were tried. Dropping the
+  reset term, which changes no function because ``port_request_q`` is cleared
+  by the same reset, made the RAM wrapper's address assertion fire in the
+  ckd_tdec bench on the first clock edge, before the reset had cleared the
+  random initial request, so it was reverted. Declaring the synchronizer's
+  output an ideal network in the report script did not change the timing in
+  OpenSTA and was reverted. The next step is a bench reset that falls after
+  time zero, or the request held low by a flop that the reset clears.
 * ckd_ls (115,159 cells) and ckd_cov (162,057 cells) keep the multipliers
   that one RE per cycle needs. In pass 2 of use case 1 every RE carries the
   pilots of two layers on four antennas and every RE is a residual RE, so

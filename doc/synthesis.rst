@@ -127,109 +127,172 @@ statistics of a unit are in ``synth_stat.txt`` next to its report.
 Results
 -------
 
-The whole ``ckd_top`` has not yet been synthesized to the end. A ``make
-synth`` run of the design before the size work of this release was stopped
-by the kernel for lack of memory in yosys's technology mapping, with 7.1 GB in
-use, while other builds shared the machine. That run mapped the top flat,
-which is why a top run now keeps each unit and stage as a module. A run of the
-present design with that setting passed generic synthesis, technology mapping
-and flip-flop mapping in about 55 minutes, using under 7 GB, and abc had
-mapped 21 of its 39 modules after 75 minutes, when the run was stopped.
-It is not reported here because it did not finish.
+The figures below come from one ``make synth`` run of the present RTL, with
+the settings and constraints above. Cells count every instance, macros
+included, and registers count edge-triggered flops. The top's own logic (the
+two flops of the reset synchronizer, ten clock gates and 23 other cells) is
+left out of the unit rows and counted in the total.
 
-The figures below come from ``make synth SYNTH_TOPS=<unit>``, each unit
-synthesized alone with the settings and constraints above, on the unit's
-final RTL. They are not from one run, and three things differ between them.
-The runs of ckd_cmd, ckd_ls, ckd_fint, ckd_tint and ckd_cov used ``-booth``
-and the whole-macro RAM wrappers, and the others did not. ckd_dma and
-ckd_dmrs were measured with the earlier RAM wrappers, which built rows past
-the last whole macro from flops. The abc step of the ckd_wgt run used about
-7.2 GB. Cells count every instance, macros included. Registers count
-edge-triggered flops.
-
-.. list-table:: Units synthesized alone (``make synth SYNTH_TOPS=<unit>``)
+.. list-table:: ``ckd_top`` by unit (``make synth``)
    :header-rows: 1
-   :widths: 16 14 14 10 16
+   :widths: 16 14 16 14 10 14
 
    * - Unit
      - Cells
+     - Area (µm²)
      - Registers
      - Macros
-     - Worst setup slack (ps)
+     - Macro bits
    * - ckd_cmd
-     - 32,563
-     - 5,803
+     - 42,858
+     - 9,250
+     - 6,909
      - 3
-     - 1,029
-   * - ckd_dma
-     - 64,249
-     - 5,944
-     - 44
-     - 628
-   * - ckd_dmrs
-     - 21,583
-     - 1,306
-     - 2
-     - 1,363
-   * - ckd_ls
-     - 115,159
-     - 10,897
-     - 0
-     - 765
-   * - ckd_fint
-     - 241,333
-     - 12,111
-     - 20
-     - 709
-   * - ckd_tint
-     - 76,908
-     - 3,467
-     - 13
-     - 965
+     - 40,960
    * - ckd_cov
-     - 162,057
-     - 7,232
+     - 170,470
+     - 36,158
+     - 7,261
      - 13
-     - 1,025
-   * - ckd_wgt
-     - 338,786
-     - 20,808
+     - 188,416
+   * - ckd_dma
+     - 67,448
+     - 14,792
+     - 5,954
+     - 44
+     - 117,248
+   * - ckd_dmrs
+     - 26,799
+     - 8,730
+     - 1,308
      - 2
-     - 193
+     - 131,072
    * - ckd_eq
      - 184,910
+     - 60,213
      - 7,308
      - 40
-     - 642
-   * - ckd_tdec
-     - 178,483
-     - 7,877
-     - 75
-     - 1,223
+     - 501,760
+   * - ckd_fint
+     - 278,731
+     - 36,483
+     - 12,167
+     - 20
+     - 98,304
    * - ckd_llr
-     - 119,122
-     - 4,983
+     - 124,073
+     - 13,937
+     - 4,989
      - 0
-     - 366
-   * - sum
-     - 2,281,979
-     - 123,818
-     - 188
+     - 0
+   * - ckd_ls
+     - 115,159
+     - 14,706
+     - 10,897
+     - 0
+     - 0
+   * - ckd_tdec
+     - 182,358
+     - 41,270
+     - 7,921
+     - 75
+     - 519,680
+   * - ckd_tint
+     - 80,666
+     - 38,174
+     - 3,467
+     - 13
+     - 679,936
+   * - ckd_wgt
+     - 395,942
+     - 45,768
+     - 20,815
+     - 2
+     - 8,192
+   * - total
+     - 1,669,449
+     - 319,486
+     - 88,998
+     - 212
      -
-   * - budget for ``ckd_top``
+   * - budget
      - 1,200,000
+     -
      - 80,000
      -
-     - 0
+     -
 
-The sum of the units is about 1.9 times the cell budget and 1.5 times the
-flip-flop budget. Before this release the ten units other than ckd_wgt held
-2.55 million cells alone. No setup path fails in any unit run. Hold slack was
-read from the ckd_tdec, ckd_dma and ckd_cmd runs only, where it is 38, 35 and
-28 ps. A unit run times
-the unit's ports against the port budgets of the constraints, so paths that
-cross units are estimates until the top is synthesized. The decoded job
-(``job_i``) is held for a whole job, and its paths are timed as single-cycle
-paths all the same.
+The block is 1.39 times the cell budget and 1.11 times the flip-flop budget.
+The RAM macros hold 2,285,568 bits. ckd_fint and ckd_wgt lose most to the
+kept stage modules: synthesized flat as tops of their own, they come to
+241,333 and 338,786 cells.
+
+The worst hold slack is 40.3 ps. The worst setup slack is −29.4 ns, with a
+total negative slack of 1,526 ns, on paths from the reset synchronizer into
+the bank requests of ckd_tdec. ckd_tdec gates the request of each reorder RAM
+bank with the synchronized reset, and before placement that reset is one
+unbuffered net with tens of thousands of loads, so the path carries the delay
+of that net. Whether any failing endpoint of ckd_tdec has another cause was
+not read from this run. ckd_tdec synthesized alone, where the reset is a
+port, meets 2.78 ns with 1,223 ps to spare. The worst path into every other
+unit, through every clock gate enable (at least 1,833.2 ps) and to the ports
+meets 2.78 ns:
+
+.. list-table:: Worst setup path into each unit (``make synth``)
+   :header-rows: 1
+   :widths: 12 12 8 68
+
+   * - Unit
+     - Slack (ps)
+     - Depth
+     - Start and end
+   * - ports
+     - 1,046.9
+     - 14
+     - ``u_dma/u_write/read_pointer_q[7]$_DFFE_PN0P_/QN`` to ``axi_req_o[79]``
+   * - ckd_cmd
+     - 1,329.3
+     - 18
+     - ``lite_req_i[37]`` to ``u_cmd/u_regs/abort_miss_q$_DFF_PN0_/D``
+   * - ckd_cov
+     - 1,507.2
+     - 31
+     - ``u_fint/layer_en_q[1]$_DFF_PN0_/QN`` to ``u_cov/u_resid/term0_q[160]$_DFFE_PP_/D``
+   * - ckd_dma
+     - 1,187.3
+     - 22
+     - ``axi_rsp_i[264]`` to ``u_dma/u_gather/u_lanes.reserved_q[5]$_DFF_PN0_/D``
+   * - ckd_dmrs
+     - 1,863.5
+     - 22
+     - ``u_dmrs/u_cinit/g_layer[2].g_lane.low_q[1]$_DFFE_PP_/Q`` to ``u_dmrs/u_cinit/g_layer[2].g_lane.product_q[13]$_DFFE_PP_/D``
+   * - ckd_eq
+     - 1,381.9
+     - 36
+     - ``u_cmd/u_seq/decode_desc_o[168]$_DFFE_PP_/Q`` to ``u_eq/g_layer_path[0].u_layer.biased_re_q[39]$_DFFE_PP_/D``
+   * - ckd_fint
+     - 803.7
+     - 45
+     - ``u_tint/ready_prbs_q[0]$_DFFE_PN0P_/QN`` to ``u_fint/u_ramp/g_restore[2].u_rotate.u_sincos.sin_q[9]$_SDFFCE_PP1P_/D``
+   * - ckd_llr
+     - 1,216.7
+     - 39
+     - ``u_cmd/u_seq/decode_desc_o[261]$_DFFE_PP_/Q`` to ``u_llr/g_layer[0].u_demap.g_dim[0].g_bit[0].product_q[32]$_DFFE_PP_/D``
+   * - ckd_ls
+     - 1,443.9
+     - 34
+     - ``u_ls/delay_q[1]$_DFF_PN0_/QN`` to ``u_ls/g_slot[1].phase_low_q[20]$_DFFE_PP_/D``
+   * - ckd_tdec
+     - -29,376.1
+     - 8
+     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN`` to ``u_tdec/u_reorder/g_bank[0].u_ram.g_macro.read_tile_q[12]$_DFFE_PP_/D``
+   * - ckd_tint
+     - 1,242.6
+     - 38
+     - ``u_tint/tag_q[13]$_DFF_PN0_/QN`` to ``u_tint/g_layer[0].product_b_q[21]$_DFFE_PP_/D``
+   * - ckd_wgt
+     - 884.2
+     - 44
+     - ``u_wgt/u_build/u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build/g_lane[1].k1_q[23]$_DFFE_PP_/D``
 
 doc/known_issues.rst lists the size and timing work that is still open.
