@@ -102,5 +102,7 @@ doc/known_issues.rst lists what does not work yet.
 | Use case 2, RTL LLR sign agreement with the float model where its raw BER is below 1 %, limit 99.5 % | 99.93 % lowest of 73 layers | `make accuracy` |
 | Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
 | ckd_wgt solve initiation interval, limit 32 cycles | 32 cycles | `make unit-test` |
+| Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,669,449 cells and macros, 88,998 flip-flops | `make synth` |
+| Setup at 2.78 ns before placement | met on every path except the reset paths into ckd_tdec (−29.4 ns, doc/known_issues.rst) | `make synth` |
 
 doc/verification.rst describes the tests.
