@@ -49,7 +49,10 @@ Missed targets
   ckd_cov. Within a unit, ``make synth`` keeps each stage module as a module
   of its own, so no optimization crosses a stage boundary. ckd_fint and
   ckd_wgt synthesized flat as tops of their own come to 241,333 and 338,786
-  cells, against 278,731 and 395,942 in the top's run.
+  cells, against 278,731 and 395,942 in the top's run. The figures below
+  that say "synthesized alone" come from ``make synth SYNTH_TOPS=<unit>``
+  runs made while a unit run still mapped the unit flat, before stage modules
+  were kept, so the same target now gives somewhat larger figures.
 * Setup at 2.78 ns in ``make synth`` of ``ckd_top``: the paths from the reset
   synchronizer into the bank requests of ckd_tdec's reorder RAMs fail by up
   to 29.4 ns, because ckd_tdec_reorder gates each request with the synchronized
