@@ -38,10 +38,11 @@ Flow settings
      - ``ckd_top`` is synthesized bottom-up. Each unit is a flat design of
        its own, and the top's own logic (reset synchronizer, clock gates,
        stream wiring) is mapped with the units as black boxes. The netlists
-       are joined into one ``ckd_top`` and timed whole. Within a unit, each
-       stage module of the unit's own (``ckd_wgt_subst`` in ``u_subst``, for
-       example) is kept as a module, so abc maps one stage at a time. Leaf
-       modules are flattened into their parents.
+       are joined into one ``ckd_top`` and timed whole. Each unit is mapped
+       flat, stage modules and leaves included, so abc optimizes across its
+       stage boundaries. The largest flat unit, ckd_wgt, peaks at 7.2 GB
+       in yosys (``make synth SYNTH_TOPS=ckd_wgt``), so two unit runs at a
+       time fit beside other work on a 24 GB machine.
    * - Constant tables
      - A canonicalize hook (``bmuxmap``) turns constant tables such as the
        quarter-wave sine table into multiplexers. Otherwise yosys infers them
@@ -101,7 +102,7 @@ run also reads the unit's own ``rtl/<unit>_*.sv`` files that
 ``SYNTH_CORES`` cores (four by default).
 
 For ``ckd_top`` the target first makes the netlist of every unit and of the
-top's own logic, up to ``SYNTH_JOBS`` at a time (three by default), and makes
+top's own logic, up to ``SYNTH_JOBS`` at a time (two by default), and makes
 a netlist again only when one of its sources has changed (the unit's own
 files, ``ckd_pkg``, the leaf library or ``syn/config.mk``). The units take
 the same parameters alone as in ``ckd_top``, the configuration and the bus
