@@ -549,4 +549,70 @@ module ckd_dma_write
   else $error("ckd_dma_write: record withdrawn after its burst was issued");
 `endif
 
+`ifndef SYNTHESIS
+  // write-once invariants
+  logic aw_record_q;
+  logic [StreamWidth-1:0] aw_stream_q;
+  logic [MaxStreams-1:0][BeatAddrWidth-1:0] taken_end_q;
+  logic [MaxStreams-1:0][BeatAddrWidth-1:0] cursor_offset;
+  logic [BeatAddrWidth-1:0] aw_offset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_record_q <= 1'b0;
+      aw_stream_q <= '0;
+    end else if (burst_push) begin
+      aw_record_q <= record_issue;
+      aw_stream_q <= stream_index;
+    end
+  end
+
+  assign aw_offset = aw_addr_o[AddrWidth-1:5] - job_i.llr_base[aw_stream_q][AddrWidth-1:5];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_end_q <= '0;
+    end else if (flush_i) begin
+      taken_end_q <= '0;
+    end else if (aw_valid_o && aw_ready_i && !aw_record_q) begin
+      taken_end_q[aw_stream_q] <= aw_offset + BeatAddrWidth'(aw_len_o) + 1'b1;
+    end
+  end
+
+  fetch_within_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_valid ? (fetch_index_q <= burst_out.len) : (fetch_index_q == '0))
+  else $error("ckd_dma_write: W fetch index past its burst");
+
+  for (genvar s = 0; s < MaxStreams; s++) begin : g_once
+    assign cursor_offset[s] = cursor[s] - job_i.llr_base[s][AddrWidth-1:5];
+
+    read_behind_issue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unissued[s] <= stored[s])
+    else $error("ckd_dma_write: stream %0d buffer read past its issued beats", s);
+
+    cursor_past_issued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cursor_offset[s] - issued_beats_q[s] < BeatAddrWidth'(BurstBeats))
+    else $error("ckd_dma_write: stream %0d cursor apart from its issued beats", s);
+
+    padding_after_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cursor_offset[s] != issued_beats_q[s]) |-> (unissued[s] == '0))
+    else $error("ckd_dma_write: stream %0d beats after its last short burst", s);
+
+    pending_below_cursor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_o && !aw_record_q && (aw_stream_q == StreamWidth'(unsigned'(s))) |->
+          ({1'b0, aw_offset} + (BeatAddrWidth + 1)'(aw_len_o) < {1'b0, cursor_offset[s]}) &&
+          (aw_offset >= taken_end_q[s]))
+    else $error("ckd_dma_write: stream %0d burst on AW outside its free range", s);
+  end
+
+  llr_bursts_ascend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_valid_o && aw_ready_i && !aw_record_q |-> (aw_offset >= taken_end_q[aw_stream_q]))
+  else $error("ckd_dma_write: llr beat address written twice in one job");
+`endif
+
 endmodule

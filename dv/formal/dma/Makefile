@@ -2,7 +2,7 @@ ROOT  := $(abspath ../../..)
 BUILD := $(ROOT)/build/formal_dma
 
 # proof name and sby task; each run must end in PASS
-RUNS := dma_read:prove dma_read:cover dma_write:prove dma_write:order dma_write:cover
+RUNS := dma_read:prove dma_read:cover dma_write:prove dma_write:order dma_write:once dma_write:cover
 
 .PHONY: formal clean
 

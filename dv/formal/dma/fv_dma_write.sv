@@ -187,6 +187,36 @@ module fv_dma_write
     end
   end
 
+  // beats taken into each stream buffer and beats issued in bursts since the flush
+  logic [MaxStreams-1:0][ 4:0] accepted_q;
+  logic [MaxStreams-1:0][ 4:0] issued_q;
+  logic [MaxStreams-1:0][10:0] base;
+  logic [MaxStreams-1:0][11:0] cursor_offset;
+
+  for (genvar s = 0; s < MaxStreams; s++) begin : g_ghost
+    assign base[s] = job_i.llr_base[s][15:5];
+    assign cursor_offset[s] = {1'b0, u_write.cursor[s] - base[s]};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        accepted_q[s] <= '0;
+        issued_q[s]   <= '0;
+      end else if (flush_i) begin
+        accepted_q[s] <= '0;
+        issued_q[s]   <= '0;
+      end else begin
+        if (abort_i) begin
+          accepted_q[s] <= issued_q[s];
+        end else if (beat_valid_i[s]) begin
+          accepted_q[s] <= accepted_q[s] + 1'b1;
+        end
+        if (u_write.stream_issue && (u_write.stream_index == 2'(s))) begin
+          issued_q[s] <= issued_q[s] + 5'(u_write.burst_beats[s]);
+        end
+      end
+    end
+  end
+
   // job fields as ckd_cmd decodes them
   always @(posedge clk_i) begin
     if (!first_q) begin
@@ -257,6 +287,7 @@ module fv_dma_write
     end
 
     if (rst_ni && !first_q) begin
+`ifndef FV_ONCE
       // every burst gets exactly one response: the dut's count follows the subordinate's
       outstanding_matches : assert (32'(outstanding) == 32'(open_q) + (aw_valid ? 32'd1 : 32'd0));
 
@@ -271,11 +302,14 @@ module fv_dma_write
       idle_means_quiet : assert (!write_idle || (open_q == '0 && !aw_valid && !w_valid));
 
       responses_taken : assert (b_ready);
+`endif
 
 `ifdef FV_ORDER
       // w beats never run ahead of the bursts on the address channel
       w_behind_aw : assert (!w_take || (owed_q != '0) || aw_new);
+`endif
 
+`ifdef FV_ONCE
       // each llr beat address is written at most once per job
       llr_written_once : assert (watched_q <= 2'd1);
 `endif
@@ -286,6 +320,74 @@ module fv_dma_write
       stray_cover : cover (unexpected && outstanding != '0);
     end
   end
+
+`ifdef FV_ONCE
+  // beats of each stream issued in bursts and not yet read for W
+  logic head_valid;
+  logic [4:0] head;
+  logic second_valid;
+  logic [4:0] second;
+  logic [1:0] fetch_index;
+
+  assign head_valid = u_write.u_bursts.g_flop.head_valid_q;
+  assign head = u_write.u_bursts.g_flop.head_q;
+  assign second_valid = u_write.u_bursts.g_flop.stored_q != '0;
+  assign second = u_write.u_bursts.g_flop.storage_q[0];
+  assign fetch_index = u_write.fetch_index_q;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !first_q) begin
+      burst_queue_shape :
+      assert (u_write.u_bursts.g_flop.stored_q <= 2'd1 && (!second_valid || head_valid) &&
+              u_write.u_bursts.count_q == 2'(head_valid) + u_write.u_bursts.g_flop.stored_q &&
+              (!u_write.u_bursts.in_ready_q || u_write.u_bursts.count_q != 2'd2));
+      fetch_within_head : assert (head_valid ? (fetch_index <= head[1:0]) : (fetch_index == '0));
+    end
+  end
+
+  // address invariants that make write-once inductive
+  for (genvar s = 0; s < MaxStreams; s++) begin : g_once
+    logic [4:0] owed;
+
+    assign owed = ((head_valid && !head[4] && (head[3:2] == 2'(s))) ?
+        5'(head[1:0]) + 5'd1 - 5'(fetch_index) : 5'd0) +
+        ((second_valid && !second[4] && (second[3:2] == 2'(s))) ? 5'(second[1:0]) + 5'd1 : 5'd0);
+
+    always @(posedge clk_i) begin
+      if (rst_ni && !first_q) begin
+        read_behind_issue :
+        assert (u_write.issue_pointer_q[s] - u_write.read_pointer_q[s] == owed[3:0]);
+        buffer_within_size : assert (owed + 5'(u_write.unissued[s]) <= 5'd8);
+        pointers_follow_counts :
+        assert (u_write.write_pointer_q[s] == accepted_q[s][3:0] &&
+                u_write.issue_pointer_q[s] == issued_q[s][3:0]);
+        counts_ordered :
+        assert (issued_q[s] <= accepted_q[s] && accepted_q[s] <= beats_q[s] && beats_q[s] <= 5'd16);
+        cursor_past_issued :
+        assert (cursor_offset[s] >= 12'(issued_q[s]) &&
+                cursor_offset[s] <= 12'(issued_q[s]) + 12'd3);
+        padding_after_last :
+        assert (cursor_offset[s] == 12'(issued_q[s]) || (done_q && accepted_q[s] == issued_q[s]));
+        pending_below_cursor :
+        assert (!aw_valid || aw_addr[15] || (aw_addr[14:12] != 3'(s)) ||
+                (aw_addr[4:0] == '0 && {1'b0, aw_beat} >= {1'b0, base[s]} &&
+                 {1'b0, aw_beat} + 12'(aw_len) + 12'd1 <= {1'b0, u_write.cursor[s]}));
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !first_q) begin
+      pending_in_stream_block : assert (!aw_valid || aw_addr[15] || !aw_addr[14]);
+    end
+    if (rst_ni && !first_q && (watched_q != '0)) begin
+      watched_below_cursor : assert (watch_i[10:9] == '0 && watch_i < u_write.cursor[watch_i[8:7]]);
+      watched_below_pending :
+      assert (!aw_valid || aw_addr[15] || (aw_addr[14:12] != {1'b0, watch_i[8:7]}) ||
+              (watch_i < aw_beat));
+    end
+  end
+`endif
 
   // outputs that the properties do not use
   logic unused;
