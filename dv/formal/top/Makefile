@@ -17,7 +17,7 @@ PROOFS ?= inv gate completion
 GATE_ASSERTIONS ?= grid_est pilot slope ls resid resid_est chan
 GATE_JOBS ?= 2
 
-.PHONY: formal formal-gate formal-completion formal-inv sim clean
+.PHONY: formal formal-gate formal-completion formal-undefined formal-inv sim clean
 
 # a failing proof does not stop the others
 formal:
@@ -58,9 +58,13 @@ formal-gate: $(BUILD)/gate_cut.il
 	  exit 1; \
 	fi
 
+# address-space limit of the completion run, in bytes; a run that hits it fails
+COMPLETION_LIMIT ?= 7000000000
+
 formal-completion: $(BUILD)/completion_cut.il
 	@start=$$(date +%s); \
-	sby -f -d $(BUILD)/completion completion.sby > $(BUILD)/completion.log 2>&1; \
+	prlimit --as=$(COMPLETION_LIMIT) sby -f -d $(BUILD)/completion completion.sby bmc \
+	  > $(BUILD)/completion.log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
 	frame=$$(sed -n 's/.*engine_0: *\([0-9]*\) [:+] .*/\1/p' $(BUILD)/completion.log | sort -n | tail -1); \
 	if grep -q "DONE (PASS" $(BUILD)/completion.log; then \
@@ -70,6 +74,11 @@ formal-completion: $(BUILD)/completion_cut.il
 	  echo "FAIL: top completion, $${done_status:-no result}, last frame $${frame:-none}, $${seconds} s (see $(BUILD)/completion.log)"; \
 	  exit 1; \
 	fi
+
+# flip-flop bits of the completion model with neither reset nor initial value, by instance
+formal-undefined: $(BUILD)/completion_cut.il list_undefined.py
+	yosys -q -p "read_rtlil $<; write_json $(BUILD)/completion_cut.json"
+	python3 list_undefined.py $(BUILD)/completion_cut.json $(BUILD)/completion_undefined.txt
 
 # elaborate once per model; clock gates become enables so that one clock drives the model
 MODELS  := gate completion gate_inv

@@ -8,17 +8,26 @@
 # sby -f -d ../../../build/formal_top/top_completion_cover completion.sby cover
 [tasks]
 bmc: default
+reduced
+pdr
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 1132
 bmc: timeout 3600
+reduced: mode bmc
+reduced: depth 1132
+reduced: timeout 3600
+pdr: mode prove
+pdr: timeout 1200
 cover: mode cover
 cover: depth 80
 
 [engines]
 bmc: abc bmc3
+reduced: abc print_stats; scorr; print_stats; dc2; print_stats; bmc3
+pdr: abc pdr
 cover: smtbmc yices
 
 [script]
