@@ -46,14 +46,16 @@ Failing tests
        property holds in every simulation through the concurrent assertions
        in ``ckd_top``.
    * - ``make formal``, proof ``top`` completion
-     - Not decided: abc bmc3 passes frames 0 to 1,128 of 1,132 at
-       once, but the one check that decides the property, at frame 1,129,
-       ran out of the 9 GB memory limit after 2 min 47 s (``make formal``,
-       9 min 56 s with the model build). A second run with a 16 GB limit
-       ran out of memory in the same check after 4 min 23 s, at 13.2 GB
-       resident. The completion bound of 1,100 cycles for a
-       one-PRB job is therefore not proven. Three of its six phases are
-       traced maxima and not derived figures.
+     - Not decided, so the completion bound of 1,100 cycles for a one-PRB job
+       is not proven. Four runs ended undecided. The best, abc bmc3 with a
+       16 GB limit, passed frames 0 to 1,128 of 1,132 and ran out of memory
+       in the one check that decides the property, at frame 1,129, after
+       4 min 23 s at 13.2 GB resident (a 9 GB limit ended the same way after
+       2 min 47 s). abc signal correspondence ahead of bmc3 had not finished
+       after 24 min (7 GB limit), and abc pdr ended at its 1,200 s limit at
+       frame 46 (3.5 GB limit, 0.55 GB peak). Three of the six phase bounds
+       (pass 2, the solves and detection) are traced maxima, not derived
+       from the RTL, and no bound per phase has been proven.
 
 Missed targets
 --------------
@@ -194,12 +196,19 @@ Weaknesses
   which ends about 115 cycles after the job starts, so a job whose first
   pass is shorter (a few PRBs with one or two positions) starts its second
   pass later than before.
+* The list of flip-flops without reset in the verification chapter (Undefined
+  values) is static and covers only what the completion model keeps. The
+  product datapaths that the model cuts hold further flip-flops without
+  reset, which are not listed.
 * Internal stream readies of ckd_cmd, ckd_dmrs and ckd_dma can be high while
   the block is in reset. No port of the block accepts a transfer then.
 * The ckd_dmrs jump proof checks offsets below 64 by bounded model checking
   to depth 84 and proves the table stage by stage; the engine at larger
-  offsets is covered by simulation only. The ckd_dma write-once proof is
-  bounded at depth 14.
+  offsets is covered by simulation only. The ckd_dma write-once property is
+  proven unbounded, but the W-ordering property of ckd_dma_write
+  (``w_behind_aw``) is still bounded at depth 14, and "every LLR byte of a
+  job written at least once" is checked in simulation only, by the LLR image
+  check of the top-level model cases.
 * A DFT-s-OFDM job with double-symbol DMRS takes both sequence banks for each
   pair, so the fill of the next pair waits for the last pilot of the current
   one and the pilot stream stops for the fill, about 2·6N/8 beats per pair.

@@ -402,8 +402,8 @@ PASS. A proof that times out or stops short of its depth fails.
        no 4 KB crossing
      - ckd_dma_read, IdWidth 2, MaxReads 4, two antennas, unbounded (abc
        pdr); nothing cut
-     - PASS, the five read, write, order and cover tasks in 1 min 14 s
-       (``make formal``)
+     - PASS, the six read, write, order, once and cover tasks in 31 s
+       (``make formal-ci``)
    * - ``dma`` write
      - one response per write burst, unexpected responses flagged exactly, at
        most MaxWrites outstanding, no 4 KB crossing
@@ -411,9 +411,15 @@ PASS. A proof that times out or stops short of its depth fails.
        pdr); nothing cut
      - with the read proof
    * - ``dma`` write order
-     - each LLR beat address written at most once per job, W never ahead of AW
+     - W never ahead of AW
      - ckd_dma_write as above, bounded to depth 14
      - with the read proof
+   * - ``dma`` write once
+     - each LLR beat address written at most once per job, with the
+       invariants listed under `Write-once proof`_
+     - ckd_dma_write as above; unbounded (k-induction to depth 2, smtbmc with
+       yices); nothing cut
+     - PASS in 9 s, with the read proof
    * - ``cmd`` prove
      - ring order, nothing lost or duplicated, abort, fatal error, one job at
        a time and the completion ring, as listed under `Job queue proof`_
@@ -452,11 +458,10 @@ PASS. A proof that times out or stops short of its depth fails.
        completion ring; bounded to depth 1,132 (abc bmc3), which decides the
        property (see below); RAM reads and products cut except those that
        steer the job
-     - FAIL: not decided, frames 0 to 1,128 passed in 30 s, then out of
-       the 9 GB memory limit in the check of frame 1,129 after 2 min 47 s;
-       4 min 20 s in SymbiYosys, 9 min 56 s with the model build
-       (``make formal``). With a 16 GB limit the same check ran out after
-       4 min 23 s at 13.2 GB resident (``make -C dv/formal/top
+     - FAIL: not decided in four runs, listed under `Deciding the
+       completion bound`_. The best, abc bmc3 with a 16 GB limit, passed
+       frames 0 to 1,128 and ran out of memory in the check of frame 1,129
+       after 4 min 23 s at 13.2 GB resident (``make -C dv/formal/top
        formal-completion``)
    * - ``top`` gate_inv
      - 15 of the 22 gate assertions, with the invariants of Gate
@@ -520,6 +525,58 @@ Its shortest trace reaches ``record_reached`` at step 71 (PASS in 20 min 23 s,
 completes with status INVALID, its record written 41 cycles after the
 doorbell. The harness allows such descriptors, and the bound covers them too.
 
+Deciding the completion bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The property is undecided. The model has 12,520 latches, 155,015 AND gates and
+23,675 inputs in the AIGER form that abc reads, and the one check that decides
+it unrolls 1,129 frames. The runs below were made on a machine of 24 GB shared
+with other jobs, one at a time, each under an address-space limit set with
+``prlimit``. A run that ends at its limit, out of memory or stopped is counted
+as undecided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Engine (task of ``completion.sby``)
+     - Limit
+     - Result
+   * - abc bmc3 (bmc)
+     - 9 GB
+     - frames 0 to 1,128 passed in 30 s without a SAT call, then out of
+       memory in the check of frame 1,129 after 2 min 47 s (``make formal``)
+   * - abc bmc3 (bmc)
+     - 16 GB
+     - the same, out of memory after 4 min 23 s at 13.2 GB resident
+       (``make -C dv/formal/top formal-completion``)
+   * - abc scorr, dc2, then bmc3 (reduced)
+     - 7 GB
+     - the signal correspondence pass, which was to shrink the model before
+       the unrolling, had not ended after 24 min at 0.12 GB and was stopped
+       with no frame checked; 25 min 3 s in SymbiYosys
+   * - abc pdr (pdr)
+     - 3.5 GB
+     - at its 1,200 s limit at frame 46, far short of the 1,129 frames that
+       the count needs, with no property proved; peak 0.55 GB
+
+Neither of the two routes that could decide the property within the machine's
+memory has been built. A bound per phase, each proven unbounded with a counter
+that starts with its phase, needs the invariants that make each phase's bound
+inductive and a derived bound for every phase, and three phases are not
+derived (see below). A smaller deciding model was tried only through abc's
+own reductions (task reduced). The cut already frees every memory read and
+product that does not steer the job, and the queue and both rings have two
+entries, so a smaller model needs units of the datapath replaced by
+abstractions of their timing.
+
+``make -C dv/formal/top formal-completion`` runs the bmc task under the limit
+``COMPLETION_LIMIT`` (7 GB by default). The reduced and pdr tasks are run by
+hand with ``sby -f completion.sby <task>`` under ``prlimit``.
+
+Phases of the job
+~~~~~~~~~~~~~~~~~
+
 The bound comes from the phases of the job below, for the heaviest descriptors
 of the harness (up to four DMRS positions or two double-symbol positions, up
 to 14 data symbols, 256QAM, data on the DMRS symbols) with every wait at its
@@ -531,8 +588,13 @@ its limit, with random waits and with none), each taken from a different job,
 so their sum is larger than any one job. The traces came from a build of that
 simulation with waveform output, which no make target runs. The job that ran
 longest took 942 cycles (``make -C dv/formal/top sim``). The bound adds 86
-cycles (8%) to the sum of 1,014. Because three rows are measured and not
-derived, only a decided proof can confirm the bound.
+cycles (8%) to the sum of 1,014. The three middle rows have not been derived
+from the RTL. A derivation needs, for the one-PRB job at the wait limit, the
+pipeline depths and stalls of ckd_ls, ckd_fint, ckd_tint and ckd_cov for pass
+2, the build, LDL, substitution and output stages of ckd_wgt with their
+28-cycle and 32-cycle frames for the solves, and ckd_eq, ckd_llr, the packer and
+the LLR bursts of ckd_dma for detection. Because three rows are measured and
+not derived, only a decided proof can confirm the bound.
 
 .. list-table::
    :header-rows: 1
@@ -912,6 +974,82 @@ that change the proof fails on ``no_record_after_fatal`` with a 48-step trace,
 and ``fatal_fetch_race``, which sweeps the error across that cycle at the top
 level, fails on the same assertion in ckd_cmd.
 
+Write-once proof
+~~~~~~~~~~~~~~~~
+
+The ``once`` task of ``dv/formal/dma/dma_write.sby`` proves that ckd_dma_write
+writes each LLR beat address at most once per job. The wrapper watches one free
+beat address, held constant through the run, counts the bursts accepted on AW
+that cover it and clears the count at the flush that ends a job. The assertion
+``llr_written_once`` fails when the count exceeds one. The packer is abstract.
+It writes a beat only into room it was given, at most 16 beats per stream and
+job, and nothing once it has reported the job packed, and it stays packed until
+the flush. A flush comes only when the unit is idle. Each stream's LLR array
+starts in a 4 KB region of its own below the records.
+
+The count alone is not inductive. The invariants below make it so. They are
+assertions of the same task and are proven together with the count by
+k-induction to depth 2 (smtbmc with yices), so none of them is assumed. Two
+ghost counts per stream, cleared by the flush, follow the beats taken into the
+stream buffer (an abort drops those not yet issued) and the beats issued in
+bursts. abc pdr on the same assertions did not finish within 10 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Statement
+   * - ``pointers_follow_counts``
+     - the write and issue pointers of each stream buffer equal the two ghost
+       counts modulo the pointer range
+   * - ``counts_ordered``
+     - beats issued ≤ beats taken ≤ beats packed ≤ 16
+   * - ``read_behind_issue``
+     - the issue pointer leads the read pointer by exactly the beats that the
+       stream's bursts in the burst FIFO still owe to W
+   * - ``buffer_within_size``
+     - those beats and the beats not yet issued fit in the buffer together
+   * - ``burst_queue_shape``, ``fetch_within_head``
+     - the burst FIFO's count agrees with its entries, and the W fetch index
+       stays within the burst at its head
+   * - ``cursor_past_issued``
+     - each stream's cursor lies from 0 to 3 beats above its base plus the
+       beats issued
+   * - ``padding_after_last``
+     - the cursor is above that sum only after a short last burst, once the
+       job is packed and nothing of the stream is left to issue
+   * - ``pending_in_stream_block``, ``pending_below_cursor``
+     - an LLR burst waiting on AW lies in its stream's region, at or above the
+       base and wholly below the cursor
+   * - ``watched_below_cursor``, ``watched_below_pending``
+     - once the watched beat has been written, it lies below its stream's
+       cursor and below the start of any burst of that stream waiting on AW
+
+The cover task reaches ``watched_cover`` at step 6, a job whose watched beat is
+written once and which then ends with its flush, so the assumptions admit the write. On
+a copy of ckd_dma_write whose cursor stays in the burst just issued instead of
+moving past it, the same assertions fail at step 4 of a bounded run.
+
+The invariants that depend on ckd_dma_write alone are concurrent assertions at
+the end of ``rtl/ckd_dma_write.sv`` and run in every simulation, the ckd_dma
+unit bench (``make -C dv/unit/dma test``) and the top-level tests among them:
+``fetch_within_burst``, ``read_behind_issue``, ``cursor_past_issued``,
+``padding_after_last``, ``pending_below_cursor`` and ``llr_bursts_ascend``.
+The last states the property itself for every beat. Each LLR burst accepted on
+AW must start, as an offset from its stream's base, at or above the end of the
+stream's previous burst in the job, so a beat written twice fails it. The
+block keeps the stream of the burst on AW and the end of each stream's last
+accepted burst for these checks. The ghost counts of the wrapper stand on the
+packer's assumptions and are not in the RTL.
+
+The proof covers "at most once". "At least once" is checked in simulation.
+Every model case (``case_<name>``, run by ``make test``) ends with the LLR image
+check of the top-level testbench (``check_llr`` in ``ckd_tb_pkg``), which fails
+on any byte of the expected LLR image of any job that was never written, and
+on any byte written outside the image. The memory model of the same testbench
+also fails a test on an LLR byte written twice in a job.
+
 Gate invariants
 ~~~~~~~~~~~~~~~
 
@@ -1037,8 +1175,109 @@ and takes far longer than the rest of CI.
      - about 45 minutes with its model
      - ``make -C dv/formal/top formal-gate``
    * - ``top`` completion
-     - about 10 minutes with its model, ending out of memory
+     - about 10 minutes with its model, ending out of memory (measured with a
+       9 GB limit; the target now sets 7 GB and has not been run with it)
      - ``make -C dv/formal/top formal-completion``
+
+Undefined values
+~~~~~~~~~~~~~~~~
+
+A flip-flop without a reset and a RAM word power up unknown in silicon and hold
+a free value in the first frame of every top-level proof. ``make -C
+dv/formal/top formal-undefined`` lists the flip-flop bits of the completion
+model that have neither a reset nor an initial value, by instance and source
+line, in ``build/formal_top/completion_undefined.txt``. The model keeps only the
+cone of the completion property and its assumptions, with its memories mapped
+to flip-flops, so the list holds every such bit that can steer a job. The
+product datapaths that the model cuts hold further flip-flops without reset,
+which do not appear in it.
+
+The list has 10,289 bits. The harness's descriptor register (1,698 bits) is
+loaded in reset, and the latches of its clock-gate model (3 bits) are
+transparent in the single-clock model, which leaves 8,588 bits of the RTL in
+the groups below. For each group the conditions under which the bits are
+loaded and read were checked in the RTL. In every group an unknown value is
+either overwritten before it is read or read only together with a valid flag,
+pointer or count that the reset clears, so it cannot reach a valid, a record
+field or an AXI output. No group was found that breaks this.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Group
+     - Bits
+     - Why the unknown value cannot escape
+   * - job queue RAM of ckd_cmd_ring, words and read register
+     - 3,502
+     - a word is read only for a queue entry that its descriptor fetch has
+       written, and the entry counts and fetch counters are reset
+   * - residual delay RAM of ckd_fint_resid (fakeregfile_128x64 words, read
+       output and tile select) and the head and spare registers of its FIFO
+     - 2,228
+     - the FIFO reads only words it has written, and its pointers, count and
+       the valid flags of the head and spare registers are reset
+   * - storage and head registers of the flop FIFOs (ckd_dma gather segments
+       and spans, sequence spans and commands, grid order, write bursts and
+       responses, tags of ckd_wgt, entries of ckd_tdec)
+     - 964
+     - an entry is written on push and read only while the reset count says
+       it is held; the head is read only with its reset valid flag
+   * - output and skid registers of ckd_skid in ckd_dmrs, ckd_ls, ckd_eq,
+       ckd_llr and ckd_tdec
+     - 92
+     - loaded together with their valid flags, which are reset
+   * - decoder stages of ckd_cmd_decode (job and error code of three stages)
+     - 204
+     - each stage loads with its valid flag, which is reset, and ckd_cmd_seq
+       takes the result only with the decoder's valid
+   * - descriptor capture, job, error code and commands of ckd_cmd_seq
+     - 475
+     - the descriptor is captured beat by beat before the decode starts, job
+       and error code are loaded in the decode state before any record is
+       built, and the gather and pilot commands load with their valid flags
+   * - descriptor request, entry indices and record address of ckd_cmd_ring
+     - 83
+     - the request address loads with its valid flag, an entry index is
+       written when the entry is issued and read only for issued entries, and
+       the record address is reloaded in every cycle from reset registers
+   * - write address, data and strobes of ckd_cmd_regs
+     - 46
+     - loaded on the AXI4-Lite handshakes and applied only when both reset
+       pending flags are set
+   * - stage registers of ckd_dma (gather stages, read response register,
+       sequence offsets)
+     - 438
+     - each loads with its stage's valid flag, and the read response register
+       with RVALID, and each is used only with a reset valid flag
+   * - estimation payload of ckd_dmrs, ckd_ls, ckd_fint and its slope, ramp
+       and residual stages
+     - 348
+     - each stage's payload loads when its valid flag advances and is read
+       only with it
+   * - tag pipelines of ckd_eq and ckd_llr and the CFO half flag of
+       ckd_llr_report
+     - 88
+     - the tags shift on every advance, behind empty slots too, but every use
+       is qualified by the stage's reset valid flag
+   * - payload of ckd_wgt (build, substitution, output stage and covariance
+       request)
+     - 15
+     - loaded on issue, load or advance and read only with the reset valid or
+       pending flag
+   * - plan and reorder records of ckd_tdec
+     - 105
+     - the plan is recomputed in every cycle from its reset size register,
+       and ckd_tdec takes no input until a reset settle counter has seen the
+       plan settle; the records load on a read issue with their valid flags
+   * - sum
+     - 8,588
+     -
+
+The listing is static. It does not show that the reset values of the other
+flip-flops are enough. The bounded and unbounded top-level proofs start from
+free values in all of these bits, so a proof that passes covers every
+initial value. Simulation runs with random initial values are made separately.
 
 Harness in simulation
 ~~~~~~~~~~~~~~~~~~~~~
