@@ -531,9 +531,8 @@ Deciding the completion bound
 The property is undecided. The model has 12,520 latches, 155,015 AND gates and
 23,675 inputs in the AIGER form that abc reads, and the one check that decides
 it unrolls 1,129 frames. The runs below were made on a machine of 24 GB shared
-with other jobs, one at a time, each under an address-space limit set with
-``prlimit``. A run that ends at its limit, out of memory or stopped is counted
-as undecided.
+with other jobs, each under a memory limit. A run that ends at its limit, out
+of memory or stopped is counted as undecided.
 
 .. list-table::
    :header-rows: 1
