@@ -2,28 +2,36 @@ module ckd_wgt_mean
   import ckd_pkg::*;
   import ckd_wgt_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    flush_i,
-    input  logic                    start_i,
-    input  logic [BetaSumWidth-1:0] beta_sum_i,
-    input  prb_t                    prb_count_i,
-    output logic                    done_o,
-    input  logic                    release_i,
-    output logic [   SinrWidth-1:0] sinr_o,
-    output logic [            15:0] inverse_o,
-    output logic [             5:0] inverse_exp_o,
-    output logic [SinrSumWidth-1:0] sinr_total_o,
-    output logic                    busy_o,
-    output logic                    run_o,
-    output logic                    recip_valid_o,
-    output logic [            15:0] recip_x_o,
-    input  logic                    recip_valid_i,
-    input  logic [            15:0] recip_y_i,
-    output logic                    multiply_valid_o,
-    output logic [  BetaSumWidth:0] multiply_a_o,
-    output logic [            16:0] multiply_b_o,
-    input  logic [   MeanWidth-1:0] multiply_p_i
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      flush_i,
+    input  logic                      start_i,
+    input  logic [  BetaSumWidth-1:0] beta_sum_i,
+    input  prb_t                      prb_count_i,
+    output logic                      done_o,
+    input  logic                      release_i,
+    output logic [     SinrWidth-1:0] sinr_o,
+    output logic [              15:0] inverse_o,
+    output logic [               5:0] inverse_exp_o,
+    output logic [  SinrSumWidth-1:0] sinr_total_o,
+    output logic                      busy_o,
+    output logic                      run_o,
+    output logic                      recip_valid_o,
+    output logic [              15:0] recip_x_o,
+    input  logic                      recip_valid_i,
+    input  logic [              15:0] recip_y_i,
+    output logic                      multiply_valid_o,
+    output logic [    BetaSumWidth:0] multiply_a_o,
+    output logic [              16:0] multiply_b_o,
+    input  logic [     MeanWidth-1:0] multiply_p_i,
+    output logic [     BetaWidth-1:0] norm_beta_o,
+    input  logic [  BetaLzcWidth-1:0] norm_om_bits_i,
+    input  logic [              15:0] norm_om_i,
+    input  logic [  BetaLzcWidth-1:0] norm_beta_bits_i,
+    input  logic [              15:0] norm_beta_i,
+    input  logic                      norm_beta_zero_i,
+    output logic [SinrShiftWidth-1:0] sinr_shift_o,
+    input  logic [     SinrWidth-1:0] sinr_i
 );
 
   localparam int unsigned RecipLatency = 5;
@@ -43,10 +51,8 @@ module ckd_wgt_mean
   localparam int unsigned Steps = TotalStep + 1;
   localparam int unsigned StepWidth = unsigned'($clog2(Steps + 1));
   localparam int unsigned CountLzcWidth = unsigned'($clog2(PrbWidth + 1));
-  localparam int unsigned BetaLzcWidth = unsigned'($clog2(BetaWidth + 2));
-  localparam int unsigned SinrProductWidth = BetaWidth + 2 + 17;
   localparam int unsigned TotalWidth = SinrWidth + 1 + PrbWidth + 1;
-  localparam int unsigned ShiftWidth = 7;
+  localparam int unsigned ShiftWidth = SinrShiftWidth;
 
   logic start_ready;
   logic load;
@@ -75,8 +81,6 @@ module ckd_wgt_mean
   logic [16:0] multiply_b;
   logic signed [MeanWidth-1:0] mean_product;
   logic signed [BetaSumWidth+1:0] mean_value;
-  logic signed [SinrProductWidth-1:0] sinr_product;
-  logic signed [SinrWidth:0] sinr_value;
   logic signed [TotalWidth-1:0] total_product;
 
   ckd_wgt_ctrl #(
@@ -166,7 +170,6 @@ module ckd_wgt_mean
   assign multiply_b_o = multiply_b;
   assign mean_product = multiply_p_i;
 
-  assign sinr_product = SinrProductWidth'(mean_product);
   assign total_product = TotalWidth'(mean_product);
 
   // beta_seg = min(rnd(sum yN, 15 + bN), 2^24 - 1)
@@ -188,63 +191,28 @@ module ckd_wgt_mean
     end
   end
 
-  // normalised 1 - beta and beta
-  logic [BetaWidth:0] om;
-  logic [BetaWidth:0] beta_wide;
-  logic [BetaLzcWidth-1:0] om_leading;
-  logic [BetaLzcWidth-1:0] beta_leading;
-  logic beta_zero;
-
-  assign om = (BetaWidth + 1)'(1 << BetaWidth) - (BetaWidth + 1)'(beta_q);
-  assign beta_wide = (BetaWidth + 1)'(beta_q);
-
-  // 1 - beta is at least one lsb, so its zero flag is not needed
-  /* verilator lint_off PINCONNECTEMPTY */
-  ckd_lzc #(
-      .Width(BetaWidth + 1)
-  ) u_om_lzc (
-      .value_i(om),
-      .count_o(om_leading),
-      .zero_o ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  ckd_lzc #(
-      .Width(BetaWidth + 1)
-  ) u_beta_lzc (
-      .value_i(beta_wide),
-      .count_o(beta_leading),
-      .zero_o (beta_zero)
-  );
+  // normalised 1 - beta and beta, and the sinr shift, from the output stage
+  assign norm_beta_o = beta_q;
 
   always_ff @(posedge clk_i) begin
     if (run && step == StepWidth'(NormStep)) begin
-      sinr_shift_q <= ShiftWidth'(7) + ShiftWidth'(BetaLzcWidth'(BetaWidth + 1) - om_leading);
-      beta_bits_q <= BetaLzcWidth'(BetaWidth + 1) - beta_leading;
-      om_norm_q <= 16'((om << om_leading) >> (BetaWidth + 1 - 16));
-      beta_norm_q <= 16'((beta_wide << beta_leading) >> (BetaWidth + 1 - 16));
-      beta_zero_q <= beta_zero;
+      sinr_shift_q <= ShiftWidth'(7) + ShiftWidth'(norm_om_bits_i);
+      beta_bits_q <= norm_beta_bits_i;
+      om_norm_q <= norm_om_i;
+      beta_norm_q <= norm_beta_i;
+      beta_zero_q <= norm_beta_zero_i;
     end
   end
 
   // sinr and inverse bias of the segment
-  ckd_wgt_shift #(
-      .InWidth   (SinrProductWidth),
-      .OutWidth  (SinrWidth + 1),
-      .ShiftWidth(ShiftWidth),
-      .MaxLeft   (0)
-  ) u_sinr_shift (
-      .value_i(sinr_product),
-      .shift_i(sinr_shift_q),
-      .value_o(sinr_value)
-  );
+  assign sinr_shift_o = sinr_shift_q;
 
   always_ff @(posedge clk_i) begin
     if (run && step == StepWidth'(InverseStep)) begin
       inverse_q <= beta_zero_q ? '0 : recip_y;
     end
     if (run && step == StepWidth'(SinrStep)) begin
-      sinr_q <= (sinr_value < 0) ? '0 : sinr_value[SinrWidth-1:0];
+      sinr_q <= sinr_i;
     end
   end
 

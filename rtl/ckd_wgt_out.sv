@@ -36,9 +36,8 @@ module ckd_wgt_out
   localparam int unsigned Steps = InverseDone + MaxLayers;
   localparam int unsigned StepWidth = unsigned'($clog2(Steps + 1));
   localparam int unsigned MagLzcWidth = unsigned'($clog2(XWidth + 1));
-  localparam int unsigned BetaLzcWidth = unsigned'($clog2(BetaWidth + 2));
   localparam int unsigned ProductWidth = BetaWidth + 2 + 17;
-  localparam int unsigned ShiftWidth = 7;
+  localparam int unsigned ShiftWidth = SinrShiftWidth;
 
   logic load;
   logic run;
@@ -108,6 +107,11 @@ module ckd_wgt_out
   logic [PivotExpWidth-1:0] mag_bits;
   logic [BetaLzcWidth-1:0] om_bits;
   logic [BetaLzcWidth-1:0] beta_bits;
+  logic [15:0] om_norm;
+  logic [15:0] beta_norm;
+  logic [BetaWidth-1:0] norm_beta;
+  logic mean_run;
+  logic [BetaWidth-1:0] mean_norm_beta;
 
   assign norm_layer = 2'(step - StepWidth'(NormStep));
   assign norm_issue = run && (step < StepWidth'(NormStep + MaxLayers)) &&
@@ -129,8 +133,10 @@ module ckd_wgt_out
     end
   end
 
-  assign om = (BetaWidth + 1)'(1 << BetaWidth) - (BetaWidth + 1)'(beta_q[norm_layer]);
-  assign beta_wide = (BetaWidth + 1)'(beta_q[norm_layer]);
+  // the segment mean normalises its beta here too
+  assign norm_beta = mean_run ? mean_norm_beta : beta_q[norm_layer];
+  assign om = (BetaWidth + 1)'(1 << BetaWidth) - (BetaWidth + 1)'(norm_beta);
+  assign beta_wide = (BetaWidth + 1)'(norm_beta);
 
   ckd_lzc #(
       .Width(XWidth)
@@ -162,6 +168,8 @@ module ckd_wgt_out
   assign mag_bits  = PivotExpWidth'(XWidth) - PivotExpWidth'(mag_leading);
   assign om_bits   = BetaLzcWidth'(BetaWidth + 1) - om_leading;
   assign beta_bits = BetaLzcWidth'(BetaWidth + 1) - beta_leading;
+  assign om_norm   = 16'((om << om_leading) >> (BetaWidth + 1 - 16));
+  assign beta_norm = 16'((beta_wide << beta_leading) >> (BetaWidth + 1 - 16));
 
   always_ff @(posedge clk_i) begin
     if (norm_issue) begin
@@ -170,10 +178,8 @@ module ckd_wgt_out
       beta_zero_q[norm_layer] <= beta_zero;
       sinr_shift_q[norm_layer] <= ShiftWidth'(7) + ShiftWidth'(om_bits);
       bb_q[norm_layer] <= beta_bits;
-      mo_q[norm_layer] <= 16'((om << (BetaLzcWidth'(BetaWidth + 1) - om_bits)) >>
-                              (BetaWidth + 1 - 16));
-      mb_q[norm_layer] <= 16'((beta_wide << (BetaLzcWidth'(BetaWidth + 1) - beta_bits)) >>
-                              (BetaWidth + 1 - 16));
+      mo_q[norm_layer] <= om_norm;
+      mb_q[norm_layer] <= beta_norm;
     end
   end
 
@@ -256,7 +262,6 @@ module ckd_wgt_out
 
   // the segment mean borrows the reciprocal and the multiplier while the
   // stage waits for the segment header
-  logic mean_run;
   logic mean_recip_issue;
   logic [15:0] mean_recip_x;
   logic mean_multiply_issue;
@@ -283,6 +288,9 @@ module ckd_wgt_out
   logic signed [MeanWidth-1:0] product;
   logic signed [ProductWidth-1:0] sinr_product;
   logic signed [SinrWidth:0] sinr_value;
+  logic [ShiftWidth-1:0] sinr_shift;
+  logic [ShiftWidth-1:0] mean_sinr_shift;
+  logic [SinrWidth-1:0] sinr_clamped;
 
   assign sinr_lane = 2'(step - StepWidth'(SinrIssue));
   assign sinr_lane_out = 2'(step - StepWidth'(SinrDone));
@@ -307,6 +315,7 @@ module ckd_wgt_out
   );
 
   assign sinr_product = ProductWidth'(product);
+  assign sinr_shift   = mean_run ? mean_sinr_shift : sinr_shift_q[sinr_lane_out];
 
   ckd_wgt_shift #(
       .InWidth   (ProductWidth),
@@ -315,13 +324,15 @@ module ckd_wgt_out
       .MaxLeft   (0)
   ) u_sinr_shift (
       .value_i(sinr_product),
-      .shift_i(sinr_shift_q[sinr_lane_out]),
+      .shift_i(sinr_shift),
       .value_o(sinr_value)
   );
 
+  assign sinr_clamped = (sinr_value < 0) ? '0 : sinr_value[SinrWidth-1:0];
+
   always_ff @(posedge clk_i) begin
     if (run && step >= StepWidth'(SinrDone) && step < StepWidth'(SinrDone + MaxLayers)) begin
-      sinr_q[sinr_lane_out] <= (sinr_value < 0) ? '0 : sinr_value[SinrWidth-1:0];
+      sinr_q[sinr_lane_out] <= sinr_clamped;
     end
     if (run && step >= StepWidth'(InverseDone) && step < StepWidth'(InverseDone + MaxLayers)) begin
       ib_q[inverse_lane] <= beta_zero_q[inverse_lane] ? '0 : recip_y;
@@ -361,7 +372,15 @@ module ckd_wgt_out
       .multiply_valid_o(mean_multiply_issue),
       .multiply_a_o    (mean_multiply_a),
       .multiply_b_o    (mean_multiply_b),
-      .multiply_p_i    (product)
+      .multiply_p_i    (product),
+      .norm_beta_o     (mean_norm_beta),
+      .norm_om_bits_i  (om_bits),
+      .norm_om_i       (om_norm),
+      .norm_beta_bits_i(beta_bits),
+      .norm_beta_i     (beta_norm),
+      .norm_beta_zero_i(beta_zero),
+      .sinr_shift_o    (mean_sinr_shift),
+      .sinr_i          (sinr_clamped)
   );
 
   assign busy_o = result_busy || mean_busy;

@@ -17,6 +17,8 @@ package ckd_wgt_pkg;
   localparam int unsigned BetaSumWidth = 33;
   localparam int unsigned SinrSumWidth = 40;
   localparam int unsigned MeanWidth = BetaSumWidth + 1 + 17;
+  localparam int unsigned BetaLzcWidth = $clog2(BetaWidth + 2);
+  localparam int unsigned SinrShiftWidth = 7;
 
   typedef struct packed {
     logic signed [DiagWidth-1:0] im;
