@@ -53,9 +53,10 @@ Modules
      - pipeline
    * - ckd_cordic
      - vectoring (``Rotate = 0``) or rotation (``Rotate = 1``), two
-       iterations per stage after a fold stage
+       iterations per stage after a fold stage, or with ``Folded = 1`` the
+       seven stages in turn on one register set
      - 8 cycles
-     - pipeline
+     - pipeline, or one stage for ``Folded = 1``
    * - ckd_recip
      - reciprocal of a normalised 16-bit value
      - 5 cycles
@@ -71,6 +72,11 @@ When ``en_i`` is low every register holds, including the valid bits of
 at a rising edge where both ``en_i`` and ``valid_o`` are high. Their data
 registers load only when the valid bit of their stage is set, so idle stages
 do not toggle.
+
+The folded ``ckd_cordic`` (``Folded = 1``) takes one input every eight cycles
+and gives the same result with the same latency as the pipeline. A new
+``valid_i`` while it is busy is an assertion failure. ``ckd_fint_slope`` uses it
+for its one angle per layer and job.
 
 Stream buffers
 --------------
@@ -195,7 +201,9 @@ random initial state and a fixed seed, and prints one line per case. The
 vectors of the four operators are written at build time by
 ``dv/unit/lib/leaf_ref.py``, an independent Python version of the shared
 operators. The benches drive ``en_i`` and ``valid_i`` at random and reset
-``ckd_cordic`` and ``ckd_recip`` in mid-traffic.
+``ckd_cordic`` and ``ckd_recip`` in mid-traffic. These benches cover the
+pipelined ``ckd_cordic`` only. The folded form is checked through the slope
+of the ckd_fint bench, which is compared with the fixed-point model.
 
 .. list-table::
    :header-rows: 1

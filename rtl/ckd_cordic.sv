@@ -1,6 +1,7 @@
 module ckd_cordic #(
     parameter int unsigned Width = 16,
-    parameter bit Rotate = 1'b0
+    parameter bit Rotate = 1'b0,
+    parameter bit Folded = 1'b0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -45,7 +46,7 @@ module ckd_cordic #(
 
   localparam angle_table_t Angle = build_angles();
 
-  function automatic state_t iterate(state_t current, int unsigned i);
+  function automatic state_t iterate(state_t current, logic [3:0] i);
     state_t next;
     logic   counterclockwise;
     if (Rotate) begin
@@ -69,8 +70,6 @@ module ckd_cordic #(
   logic signed [WorkWidth-1:0] y_extended;
   logic flip;
   state_t start;
-  logic [Stages:0] valid_q;
-  state_t state_q[Stages+1];
 
   assign x_extended = WorkWidth'($signed(x_i));
   assign y_extended = WorkWidth'($signed(y_i));
@@ -87,39 +86,88 @@ module ckd_cordic #(
   assign start.x = flip ? -x_extended : x_extended;
   assign start.y = flip ? -y_extended : y_extended;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else if (en_i) begin
-      valid_q <= {valid_q[Stages-1:0], valid_i};
-    end
-  end
+  if (Folded) begin : g_folded
+    localparam int unsigned StepWidth = $clog2(Stages);
+    localparam logic [StepWidth-1:0] LastStep = StepWidth'(Stages - 1);
 
-  always_ff @(posedge clk_i) begin
-    if (en_i && valid_i) begin
-      state_q[0] <= start;
-    end
-  end
-
-  // two micro-rotations per stage
-  for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
+    logic busy_q;
+    logic done_q;
+    logic [StepWidth-1:0] step_q;
+    state_t state_q;
     state_t first;
     state_t second;
 
-    assign first  = iterate(state_q[stage], IterationsPerStage * stage);
-    assign second = iterate(first, IterationsPerStage * stage + 1);
+    // two micro-rotations per cycle on one set of registers
+    assign first  = iterate(state_q, {step_q, 1'b0});
+    assign second = iterate(first, {step_q, 1'b1});
 
-    always_ff @(posedge clk_i) begin
-      if (en_i && valid_q[stage]) begin
-        state_q[stage+1] <= second;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q <= 1'b0;
+        done_q <= 1'b0;
+        step_q <= '0;
+      end else if (en_i) begin
+        done_q <= busy_q && (step_q == LastStep);
+        if (valid_i) begin
+          busy_q <= 1'b1;
+          step_q <= '0;
+        end else if (busy_q) begin
+          busy_q <= (step_q != LastStep);
+          step_q <= step_q + 1'b1;
+        end
       end
     end
-  end
 
-  assign valid_o = valid_q[Stages];
-  assign x_o = $unsigned(state_q[Stages].x);
-  assign y_o = $unsigned(state_q[Stages].y);
-  assign z_o = state_q[Stages].z;
+    always_ff @(posedge clk_i) begin
+      if (en_i && valid_i) begin
+        state_q <= start;
+      end else if (en_i && busy_q) begin
+        state_q <= second;
+      end
+    end
+
+    assign valid_o = done_q;
+    assign x_o = $unsigned(state_q.x);
+    assign y_o = $unsigned(state_q.y);
+    assign z_o = state_q.z;
+  end else begin : g_pipeline
+    logic [Stages:0] valid_q;
+    state_t state_q[Stages+1];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= '0;
+      end else if (en_i) begin
+        valid_q <= {valid_q[Stages-1:0], valid_i};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (en_i && valid_i) begin
+        state_q[0] <= start;
+      end
+    end
+
+    // two micro-rotations per stage
+    for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
+      state_t first;
+      state_t second;
+
+      assign first  = iterate(state_q[stage], 4'(IterationsPerStage * stage));
+      assign second = iterate(first, 4'(IterationsPerStage * stage + 1));
+
+      always_ff @(posedge clk_i) begin
+        if (en_i && valid_q[stage]) begin
+          state_q[stage+1] <= second;
+        end
+      end
+    end
+
+    assign valid_o = valid_q[Stages];
+    assign x_o = $unsigned(state_q[Stages].x);
+    assign y_o = $unsigned(state_q[Stages].y);
+    assign z_o = state_q[Stages].z;
+  end
 
 `ifndef SYNTHESIS
   control_known :
@@ -130,6 +178,12 @@ module ckd_cordic #(
     magnitude_positive :
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !x_o[WorkWidth-1])
     else $error("ckd_cordic: vectoring magnitude went negative");
+  end
+
+  if (Folded) begin : g_folded_checks
+    start_while_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) en_i && valid_i |-> !g_folded.busy_q)
+    else $error("ckd_cordic: folded start while busy");
   end
 `endif
 

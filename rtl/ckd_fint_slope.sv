@@ -217,113 +217,33 @@ module ckd_fint_slope
   assign shifted_re = unsigned'(AngleWidth'(norm2_re_q >>> shift_q));
   assign shifted_im = unsigned'(AngleWidth'(norm2_im_q >>> shift_q));
 
-  // angle, two micro-rotations per cycle on one set of registers
-  // The slope is solved once per job, so an iterative CORDIC is used instead of
-  // a pipeline of seven stages. It follows the steps of ckd_cordic exactly.
-  localparam int unsigned Iterations = 14;
-  localparam int unsigned Steps = Iterations / 2;
-  localparam int unsigned StepWidth = $clog2(Steps);
-  localparam int unsigned WorkWidth = AngleWidth + 2;
-  localparam real Pi = 3.14159265358979323846;
-
-  typedef logic [Iterations-1:0][15:0] angle_table_t;
-  typedef logic signed [WorkWidth-1:0] work_t;
-
-  // round(2^16 atan(2^-i) / (2 pi))
-  function automatic angle_table_t build_angles();
-    angle_table_t angles;
-    for (int unsigned i = 0; i < Iterations; i++) begin
-      angles[i] = 16'(unsigned'(int'(65536.0 * $atan($pow(2.0, -real'(i))) / (2.0 * Pi))));
-    end
-    return angles;
-  endfunction
-
-  localparam angle_table_t Angle = build_angles();
-
-  logic cordic_busy_q;
-  logic cordic_done_q;
-  logic [StepWidth-1:0] cordic_step_q;
-  work_t x_q;
-  work_t y_q;
-  logic [15:0] z_q;
-  work_t x_mid;
-  work_t y_mid;
-  logic [15:0] z_mid;
-  work_t x_next;
-  work_t y_next;
-  logic [15:0] z_next;
-  logic [3:0] first_shift;
-  logic [3:0] second_shift;
-  logic flip;
-  work_t x_start;
-  work_t y_start;
+  // angle
+  // The slope is solved once per job, so the folded cordic is used instead of
+  // the pipeline of seven stages. A flush lets a solve finish, and its result
+  // is dropped because solving_q is clear.
+  logic cordic_done;
   logic [15:0] angle;
   logic solving_q;
 
-  assign first_shift  = {cordic_step_q, 1'b0};
-  assign second_shift = {cordic_step_q, 1'b1};
-
-  // vectoring: turn towards y = 0
-  always_comb begin
-    if (y_q[WorkWidth-1]) begin
-      x_mid = x_q - (y_q >>> first_shift);
-      y_mid = y_q + (x_q >>> first_shift);
-      z_mid = z_q - Angle[first_shift];
-    end else begin
-      x_mid = x_q + (y_q >>> first_shift);
-      y_mid = y_q - (x_q >>> first_shift);
-      z_mid = z_q + Angle[first_shift];
-    end
-    if (y_mid[WorkWidth-1]) begin
-      x_next = x_mid - (y_mid >>> second_shift);
-      y_next = y_mid + (x_mid >>> second_shift);
-      z_next = z_mid - Angle[second_shift];
-    end else begin
-      x_next = x_mid + (y_mid >>> second_shift);
-      y_next = y_mid - (x_mid >>> second_shift);
-      z_next = z_mid + Angle[second_shift];
-    end
-  end
-
-  // fold into the right half plane
-  assign flip = shifted_re[AngleWidth-1];
-  assign x_start = flip ? -WorkWidth'($signed(shifted_re)) : WorkWidth'($signed(shifted_re));
-  assign y_start = flip ? -WorkWidth'($signed(shifted_im)) : WorkWidth'($signed(shifted_im));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cordic_busy_q <= 1'b0;
-      cordic_done_q <= 1'b0;
-      cordic_step_q <= '0;
-    end else if (flush_i) begin
-      cordic_busy_q <= 1'b0;
-      cordic_done_q <= 1'b0;
-      cordic_step_q <= '0;
-    end else begin
-      cordic_done_q <= cordic_busy_q && (cordic_step_q == StepWidth'(Steps - 1));
-      if (norm2_valid_q) begin
-        cordic_busy_q <= 1'b1;
-        cordic_step_q <= '0;
-      end else if (cordic_busy_q) begin
-        cordic_busy_q <= (cordic_step_q != StepWidth'(Steps - 1));
-        cordic_step_q <= cordic_step_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (norm2_valid_q) begin
-      x_q <= x_start;
-      y_q <= y_start;
-      z_q <= flip ? 16'h8000 : '0;
-    end else if (cordic_busy_q) begin
-      x_q <= x_next;
-      y_q <= y_next;
-      z_q <= z_next;
-    end
-  end
-
-  assign angle = z_q;
+  /* verilator lint_off PINCONNECTEMPTY */
+  ckd_cordic #(
+      .Width (AngleWidth),
+      .Rotate(1'b0),
+      .Folded(1'b1)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .valid_i(norm2_valid_q),
+      .x_i    (shifted_re),
+      .y_i    (shifted_im),
+      .z_i    ('0),
+      .valid_o(cordic_done),
+      .x_o    (),
+      .y_o    (),
+      .z_o    (angle)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // scale to a phase per subcarrier
   logic scale_valid_q;
@@ -365,7 +285,7 @@ module ckd_fint_slope
     end
   end
 
-  assign angle_valid = cordic_done_q && solving_q;
+  assign angle_valid = cordic_done && solving_q;
 
   always_ff @(posedge clk_i) begin
     if (angle_valid) begin
