@@ -582,8 +582,10 @@ module ckd_fint
         tree_antenna_q[1] <= tree_antenna_q[0];
         tree_info_q[1]    <= tree_info_q[0];
         for (int unsigned l = 0; l < NumLayers; l++) begin
-          filtered_q[l].i <= saturate((half_re_q[l][0] + half_re_q[l][1]) >>> CoefShift);
-          filtered_q[l].q <= saturate((half_im_q[l][0] + half_im_q[l][1]) >>> CoefShift);
+          if (layer_en_q[l]) begin
+            filtered_q[l].i <= saturate((half_re_q[l][0] + half_re_q[l][1]) >>> CoefShift);
+            filtered_q[l].q <= saturate((half_im_q[l][0] + half_im_q[l][1]) >>> CoefShift);
+          end
         end
       end
     end
@@ -806,6 +808,41 @@ module ckd_fint
         chan_valid_o && !(job_i.layer_enable[l] && job_i.antenna_enable[a])
         |-> chan_o.h[l][a] == '0)
       else $error("ckd_fint: disabled lane %0d/%0d carries a channel estimate", l, a);
+    end
+  end
+
+  // operands of disabled lanes hold
+  for (genvar l = 0; l < NumLayers; l++) begin : g_held
+    cplx16_t filtered_past_q;
+    logic layer_held_q;
+
+    always_ff @(posedge clk_i) begin
+      filtered_past_q <= filtered_q[l];
+      layer_held_q <= rst_ni && !layer_en_q[l];
+    end
+
+    filtered_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      layer_held_q |-> filtered_q[l] == filtered_past_q)
+    else $error("ckd_fint: disabled layer %0d rotate operand moved", l);
+
+    for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
+      cplx16_t [FirTaps-1:0] window_past_q;
+      logic lane_held_q;
+
+      always_ff @(posedge clk_i) begin
+        for (int unsigned t = 0; t < FirTaps; t++) begin
+          window_past_q[t] <= window_q[t][l][a];
+        end
+        lane_held_q <= rst_ni && !lane_en[l][a];
+      end
+
+      for (genvar t = 0; t < FirTaps; t++) begin : g_tap
+        window_held :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lane_held_q |-> window_q[t][l][a] == window_past_q[t])
+        else $error("ckd_fint: disabled lane %0d/%0d filter operand moved", l, a);
+      end
     end
   end
 

@@ -96,11 +96,16 @@ module ckd_fint_ramp
   logic rotate_last;
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_restore
+    logic [PilotSlots-1:0] capture;
+
+    assign capture = layer_en_i[l] ?
+        {go_i && valid_i && (antenna_i == first_antenna_i), capture_i} : '0;
+
     ckd_fint_rotate u_rotate (
         .clk_i     (clk_i),
         .lookup_i  (ramp_lookup && layer_en_i[l]),
         .phase_i   (first_i ? ramp_phase_q[l][0] : ramp_phase_q[l][1]),
-        .capture_i ({go_i && valid_i && (antenna_i == first_antenna_i), capture_i}),
+        .capture_i (capture),
         .direct_i  (antenna_i == first_antenna_i),
         .rotate_i  (go_i && layer_en_i[l] && (valid_i || rotate_valid_q[0])),
         .sample_i  (filtered_i[l]),
@@ -160,6 +165,22 @@ module ckd_fint_ramp
       {go_i, load_i, first_i, second_i, capture_i, valid_i}
   ))
   else $error("ckd_fint_ramp: control input is unknown");
+
+  // factors of disabled layers hold
+  for (genvar l = 0; l < NumLayers; l++) begin : g_held
+    cplx16_t [PilotSlots-1:0] factor_past_q;
+    logic held_q;
+
+    always_ff @(posedge clk_i) begin
+      factor_past_q <= g_restore[l].u_rotate.factor_q;
+      held_q <= rst_ni && !layer_en_i[l];
+    end
+
+    factor_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_q |-> g_restore[l].u_rotate.factor_q == factor_past_q)
+    else $error("ckd_fint_ramp: disabled layer %0d rotate factor moved", l);
+  end
 `endif
 
 endmodule
