@@ -601,6 +601,28 @@ module ckd_tint
     end
   end
 
+  // A slot holds two antennas in turn, so it may change only when an enabled
+  // lane is loaded. The slots of a disabled layer hold for the whole job.
+  for (genvar l = 0; l < NumLayers; l++) begin : g_held
+    for (genvar h = 0; h < Held; h++) begin : g_slot
+      cplx16_t current_past_q;
+      cplx16_t previous_past_q;
+      logic held_q;
+
+      always_ff @(posedge clk_i) begin
+        current_past_q <= current_q[l][h];
+        previous_past_q <= previous_q[l][h];
+        held_q <= rst_ni &&
+            !(tag_q[0].valid && tag_q[0].load && lane_en_q[l][tag_q[0].beat+BeatWidth'(h)]);
+      end
+
+      operands_held :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_q |-> current_q[l][h] == current_past_q && previous_q[l][h] == previous_past_q)
+      else $error("ckd_tint: layer %0d slot %0d loaded for a disabled lane", l, h);
+    end
+  end
+
   valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {chan_valid_i, chan_req_valid_i, chan_rsp_ready_i}
