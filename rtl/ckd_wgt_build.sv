@@ -459,6 +459,41 @@ module ckd_wgt_build
       out_o
   ))
   else $error("ckd_wgt_build: result changed before it was taken");
+
+  // A disabled layer's multiplier holds. A disabled lane's operand keeps its
+  // value or is cleared, and never takes that lane's channel value.
+  for (genvar l = 0; l < MaxLayers; l++) begin : g_held
+    logic signed [CmulWidth-1:0] k1_past_q;
+    logic signed [CmulWidth-1:0] k2_past_q;
+    logic signed [CmulWidth-1:0] k3_past_q;
+    cplx16_t [MaxAntennas-1:0] h_past_q;
+    logic layer_held_q;
+    logic [MaxAntennas-1:0] lane_held_q;
+
+    always_ff @(posedge clk_i) begin
+      k1_past_q <= g_lane[l].k1_q;
+      k2_past_q <= g_lane[l].k2_q;
+      k3_past_q <= g_lane[l].k3_q;
+      h_past_q <= h_q[l];
+      layer_held_q <= rst_ni && !job_i.layer_enable[l];
+      for (int unsigned a = 0; a < MaxAntennas; a++) begin
+        lane_held_q[a] <= rst_ni && !(job_i.layer_enable[l] && job_i.antenna_enable[a]);
+      end
+    end
+
+    layer_multiplier_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      layer_held_q |-> g_lane[l].k1_q == k1_past_q && g_lane[l].k2_q == k2_past_q &&
+        g_lane[l].k3_q == k3_past_q)
+    else $error("ckd_wgt_build: multiplier of disabled layer %0d moved", l);
+
+    for (genvar a = 0; a < MaxAntennas; a++) begin : g_antenna
+      lane_operand_held :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_held_q[a] |-> h_q[l][a] == h_past_q[a] || h_q[l][a] == '0)
+      else $error("ckd_wgt_build: disabled lane %0d/%0d loaded a channel value", l, a);
+    end
+  end
 `endif
 
 endmodule

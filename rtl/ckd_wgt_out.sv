@@ -488,6 +488,17 @@ module ckd_wgt_out
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(run && mean_run))
   else $error("ckd_wgt_out: the segment mean and a solve met on the shared units");
 
+  // the reciprocal and the multiplier serve the layers in turn
+  enabled_layer_reciprocal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run && recip_issue |-> job_i.layer_enable[recip_lane])
+  else $error("ckd_wgt_out: reciprocal of disabled layer %0d", recip_lane);
+
+  enabled_layer_multiplied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run && u_multiply.valid_i |-> job_i.layer_enable[sinr_lane])
+  else $error("ckd_wgt_out: sinr multiply of disabled layer %0d", sinr_lane);
+
   exponent_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     run && step == StepWidth'(WeightStep + MaxLayers) |->

@@ -562,9 +562,11 @@ module ckd_wgt_subst
     always_ff @(posedge clk_i) begin
       if (advance) begin
         for (int unsigned s = 0; s < 2; s++) begin
-          for (int unsigned a = 0; a < Size; a++) begin
-            back_zq_q[s][a].re <= saturate_z(forward_acc_re_q[s][a]);
-            back_zq_q[s][a].im <= saturate_z(forward_acc_im_q[s][a]);
+          if (enable[s]) begin
+            for (int unsigned a = 0; a < Size; a++) begin
+              back_zq_q[s][a].re <= saturate_z(forward_acc_re_q[s][a]);
+              back_zq_q[s][a].im <= saturate_z(forward_acc_im_q[s][a]);
+            end
           end
         end
       end
@@ -634,6 +636,39 @@ module ckd_wgt_subst
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     frame_end |-> !issue.valid && op_q == '0 && pair_q == '0)
   else $error("ckd_wgt_subst: op in flight across the frame boundary");
+
+  // The multipliers of a lane serve its two layers in turn, so each load must
+  // be for an enabled layer, and the pair operands of a disabled layer hold.
+  for (genvar p = 0; p < Lanes; p++) begin : g_held
+    c26_t [1:0][Size-1:0] zq_past_q;
+    logic [1:0] held_q;
+
+    enabled_layer_multiplied :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_lane[p].u_cmul.valid_i |-> job_i.layer_enable[2*p+int'(issue.sel)])
+    else $error("ckd_wgt_subst: lane %0d multiplied a disabled layer", p);
+
+    enabled_layer_paired :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_lane[p].pair_valid[0] |-> job_i.layer_enable[2*p+int'(pair_issue.sel)])
+    else $error("ckd_wgt_subst: lane %0d paired a disabled layer", p);
+
+    for (genvar s = 0; s < 2; s++) begin : g_layer
+      always_ff @(posedge clk_i) begin
+        for (int unsigned a = 0; a < Size; a++) begin
+          zq_past_q[s][a] <= g_lane[p].back_zq_q[s][a];
+        end
+        held_q[s] <= rst_ni && !job_i.layer_enable[2*p+s];
+      end
+
+      for (genvar a = 0; a < Size; a++) begin : g_antenna
+        pair_operand_held :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          held_q[s] |-> g_lane[p].back_zq_q[s][a] == zq_past_q[s][a])
+        else $error("ckd_wgt_subst: pair operand of disabled layer %0d moved", 2 * p + s);
+      end
+    end
+  end
 `endif
 
 endmodule
