@@ -837,7 +837,7 @@ module ckd_fint
         lane_held_q <= rst_ni && !lane_en[l][a];
       end
 
-      for (genvar t = 0; t < FirTaps; t++) begin : g_tap
+      for (genvar t = 0; t < FirTaps; t++) begin : g_window
         window_held :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
           lane_held_q |-> window_q[t][l][a] == window_past_q[t])
