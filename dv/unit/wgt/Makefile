@@ -17,9 +17,11 @@ BINARY  := $(BUILD)/obj_dir/Vtb_ckd_wgt
 
 .PHONY: test lint elab clean
 
-# a run is seed:layers of the first job:initial state (2 random, 1 all ones). The last run
-# starts with a one-layer job from all ones, so three layer lanes are unwritten at its first solve.
-RUNS    ?= $(foreach seed,$(SEEDS),$(seed):4:2) 4:1:1
+# a run is seed:layers of the first job:initial state (2 random, 1 all ones). The last two runs
+# start with a one-layer job, from all ones and from random state, so three layer lanes are
+# unwritten at the first solve. From random state their operand registers differ from their
+# accumulators, so a load of a disabled lane changes them.
+RUNS    ?= $(foreach seed,$(SEEDS),$(seed):4:2) 4:1:1 5:1:2
 
 test: $(BINARY)
 	@for run in $(RUNS); do \
