@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before any RTL by reviewers who had no part in
 it and worked from the requirements and the plan alone. A second reading of the
-plan and the requirements added DR-12 and DR-13. Each finding below was checked
-against the plan and the plan was changed as stated. The last two columns name
+plan and the requirements added DR-12 and DR-13. DR-14 covers the ckd_wgt
+schedule of one solve every 32 cycles on shared engines. Each finding below was
+checked against the plan and the plan was changed as stated. The last two columns name
 the tests, assertions or proofs that cover the finding and give their last
 result on the design as it stands, with the make target that ran them.
 
@@ -179,3 +180,25 @@ result on the design as it stands, with the make target that ran them.
        top-level case ``case_double_symbol_cfo``.
      - All pass: the decode bench (``make unit-test``), the model test
        (``make model-test``) and the case (``make tb-test``).
+   * - DR-14
+     - ckd_wgt starts one PRB-segment solve every 32 cycles, and each
+       substitution lane has one complex multiplier whose product is added to
+       its row four steps after issue. With the ops of one solve issued in
+       dependence order, an op reads a row of z before the op that updates it
+       has been added, and an op issued after step 26 of the 32 is still in
+       flight at the frame boundary and lands in the next solve's
+       accumulator.
+     - high
+     - The forward substitution of the newer solve and the back substitution
+       of the older one are interleaved in one fixed op table, so an op reads
+       a row five steps after the last op that wrote it, and the last op ends
+       before the frame boundary (assertions ``schedule_fits`` and
+       ``no_op_at_frame_end``). Segment 0 of use case 1 then takes 273 × 32 =
+       8,736 cycles.
+     - ckd_wgt bench: the first job of every run goes at full rate, bit-exact
+       against the fixed-point solve, and fails if two PRB transfers are more
+       than 32 cycles apart. Top-level case ``case_full_band_uc1`` (use
+       case 1) against its 90,000-cycle limit.
+     - Both pass: the bench with a longest interval of 32 cycles in all five
+       runs (``make -C dv/unit/wgt test``), and ``case_full_band_uc1`` in
+       78,959 cycles (``make tb-test``).

@@ -102,8 +102,13 @@ Missed targets
   multipliers are shared: each layer lane of the build forms the data scale
   and H·Hᴴ on one complex multiplier of three products, the substitution
   engine runs two layers per lane, the LDL engine runs its column and Schur
-  ops on one complex multiplier, and the output stage lends its multiplier
-  and reciprocal to the segment mean. The solve state is still held in flops:
+  ops on one complex multiplier, and the output stage lends its multiplier,
+  reciprocal, beta normaliser and SINR shifter to the segment mean. With the
+  normaliser and the shifter shared, ``make synth SYNTH_TOPS=ckd_wgt_out``
+  gives 40,270 cells and 3,285 registers with 857 ps of setup slack, against
+  41,986 cells, 3,286 registers and 878 ps before. The worst path of both
+  runs goes from ``job_i`` to ``weights_o`` and does not pass the shared
+  logic. The figures of the whole unit above were not measured again. The solve state is still held in flops:
   the accumulators and the copy of Z in the substitution engine (4,416 bits),
   the three solve slots of the LDL engine (3 × 1,037 bits), the copy of X in
   the output stage (1,280 bits) and the matrix registers of the build. Each
@@ -128,8 +133,15 @@ Missed targets
   report formatter of ckd_llr, and their cause is not established.
   doc/verification.rst lists them with the other low figures.
 * ckd_fint is still among the largest units. Synthesized alone (``make
-  synth SYNTH_TOPS=ckd_fint``) it holds 241,333 cells and 12,111
-  flip-flops, with 709 ps of setup slack. Most of its cells are multipliers
+  synth SYNTH_TOPS=ckd_fint``) with its stage modules kept, it held 278,731
+  cells and 12,167 flip-flops, with 652 ps of setup slack, before the slope
+  angle moved to the folded ``ckd_cordic``. The unit was not synthesized
+  again after that change. ``make synth SYNTH_TOPS=ckd_fint_slope`` gives
+  14,545 cells, 1,098 flip-flops and 899 ps of setup slack with the folded
+  ``ckd_cordic``, against 14,469 cells, 1,098 flip-flops and 883 ps with the
+  CORDIC written out in the module. The same run on the old module with one
+  register renamed gave 14,398 cells and 893 ps, so the difference lies
+  within the mapping's variation. Most of its cells are multipliers
   that the rate needs. A type 1 pilot index arrives every four cycles with
   four layers and four antennas, so the filter keeps its 56 multipliers busy
   on every cycle of pass 2, and the ramp restore of two pilot REs per layer
@@ -157,6 +169,23 @@ Weaknesses
   that reach the kept ones when the magnitude needs all 38 bits, which the
   unit's ``magnitude_fits`` assertion excludes. The argument is written in
   the table; an equivalence proof did not finish in 15 minutes.
+* Mutant m64 (the z operand load of a disabled layer in ckd_wgt_subst made
+  unconditional) survives and is waived. The load copies the layer's
+  accumulators, which are never written while it is disabled, and the mutant
+  makes that copy on every idle cycle, reset included, so the operand changes
+  only in reset, where the hold assertion is off. A flush in mid-solve
+  followed without an idle cycle by a job that disables the layer would show
+  it, and the unit bench has no such case.
+* In ckd_wgt_build the channel operands of a disabled antenna or layer lane
+  are written with zero at every solve instead of holding, because the
+  entries of A for unused antennas must be zero before the normalisation. They
+  change at most once per job, at the first solve, and never take the lane's
+  channel value (assertion ``lane_operand_held``).
+* After a flush, the folded CORDIC of ckd_fint_slope finishes the angle it
+  is working on, at most seven cycles, and its result is dropped because no
+  slope solve is running. The slope's idle output does not include this, so
+  the unit clock can stop while the CORDIC is busy, and it then finishes on
+  the first cycles of the next job, long before that job's first angle.
 * The DR-4 criterion (two layers in one CDM group at a 1 µs timing offset,
   SINR within 1 dB of the zero-offset case) is measured in the fixed-point
   and float models only (``make model-test``), because its channel is not

@@ -366,6 +366,55 @@ when the integer gain of the earlier design was replaced by the 12-bit mantissa
 and exponent, and the unit bench of ckd_llr checks the gain bit for bit at its
 corners.
 
+Low-power rules
+---------------
+
+The rule that unused antenna and layer lanes hold their multiplier operands is
+checked by assertions that compare each operand register with its value one
+cycle before, in every cycle after a cycle in which its lane was disabled.
+Where one multiplier serves several lanes in turn, the rule is taken to mean
+that the multiplier is never loaded with a disabled lane's values. The
+assertions run in the unit benches and at the top level, and each unit bench
+runs jobs with fewer antennas and layers than the maximum. Mutants m60 to m64
+remove one of these enables each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Operands checked
+   * - ``ckd_fint`` ``window_held``
+     - every FIR window cell of a disabled antenna and layer lane holds
+   * - ``ckd_fint`` ``filtered_held``
+     - the filtered estimate of a disabled layer, the sample of its ramp
+       restore, holds
+   * - ``ckd_fint_ramp`` ``factor_held``
+     - both ramp factors of a disabled layer hold
+   * - ``ckd_tint`` ``operands_held``
+     - each antenna slot of the correlation and power multipliers changes only
+       when an enabled lane is loaded, so a disabled layer's slots hold for the
+       whole job
+   * - ``ckd_wgt_build`` ``layer_multiplier_held``
+     - the three product registers of a disabled layer's multiplier hold
+   * - ``ckd_wgt_build`` ``lane_operand_held``
+     - the channel operand of a disabled lane keeps its value or is cleared,
+       and never takes that lane's channel value
+   * - ``ckd_wgt_subst`` ``enabled_layer_multiplied``
+     - the complex multiplier of a lane is loaded for enabled layers only
+   * - ``ckd_wgt_subst`` ``enabled_layer_paired``
+     - the pair multipliers of a lane are loaded for enabled layers only
+   * - ``ckd_wgt_subst`` ``pair_operand_held``
+     - the z operands of a disabled layer's pair multipliers hold
+   * - ``ckd_wgt_out`` ``enabled_layer_reciprocal``
+     - the output stage's reciprocal is loaded for enabled layers only
+   * - ``ckd_wgt_out`` ``enabled_layer_multiplied``
+     - the output stage's SINR multiplier is loaded for enabled layers only
+
+The ckd_wgt_ldl assertion ``unused_antenna_not_issued`` and the ``g_held``
+assertions of ckd_dmrs_cinit and ckd_dmrs_gold check the same rule in those
+modules.
+
 Formal proofs
 -------------
 
@@ -1267,13 +1316,28 @@ command still gives its rows.
    * - m37 to m42
      - ``draw.py --seed 20261220 --kind datapath --per-unit 0 --extra 6``
      - none
+   * - m60 to m64
+     - written by hand, operator drop-enable (see below)
+     - none
 
-The table holds 36 rows, 18 control and 18 datapath. Before the datapath
+Rows m60 to m64 were not drawn. Each removes the enable of one operand
+register of an unused lane (operator drop-enable), so that the low-power
+assertions have a fault to catch: the FIR window write of ckd_fint (m60), the
+antenna slot load of ckd_tint (m61), the complex multiplier of a ckd_wgt_subst
+lane (m62), the ramp factor capture of ckd_fint_ramp (m63) and the z operand
+load of ckd_wgt_subst (m64). Each of the first four is killed by a hold
+assertion of the table in the low-power section.
+
+The table holds 41 rows, 23 control and 18 datapath. Before the datapath
 draw it held 18 control and 12 datapath rows, because four of the six removed
 rows were datapath rows and every one-row replacement draw starts from
-control. On the present design ``make mutants`` killed 33 rows, each with a
-failing check, assertion or cycle watchdog in its bench, proved m38 and m40
-equivalent with eqy, and left m17 with its waiver.
+control. On the design before rows m60 to m64, ``make mutants`` killed 33
+rows, each with a failing check, assertion or cycle watchdog in its bench,
+proved m38 and m40 equivalent with eqy, and left m17 with its waiver. The 17
+rows of ckd_fint, ckd_tint and ckd_wgt were then run again with
+``dv/mutants/run.py --units wgt,fint,tint --jobs 2``, which killed 15 and left
+m17 and m64 with their waivers. The table below counts the rows of those three
+units from that run and the others from the last ``make mutants``.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -1316,14 +1380,14 @@ equivalent with eqy, and left m17 with its waiver.
      - 0
      - ``dv/unit/ls``
    * - ckd_fint
-     - 4
-     - 4
+     - 6
+     - 6
      - 0
      - 0
      - ``dv/unit/fint``
    * - ckd_tint
+     - 3
      - 2
-     - 1
      - 0
      - 1 (m17, waived)
      - ``dv/unit/tint``
@@ -1334,10 +1398,10 @@ equivalent with eqy, and left m17 with its waiver.
      - 0
      - ``dv/unit/cov``
    * - ckd_wgt
-     - 6
-     - 6
+     - 8
+     - 7
      - 0
-     - 0
+     - 1 (m64, waived)
      - ``dv/unit/wgt``
    * - ckd_eq
      - 3
@@ -1367,6 +1431,16 @@ that reason in the table. A SymbiYosys miter of ckd_tint_cfo and its mutant
 under that input contract did not finish within 15 minutes, with abc pdr or
 with k-induction, so the equivalence rests on the argument, not on a proof.
 It is listed in doc/known_issues.rst.
+
+Row m64 lets a disabled layer's z operands in ckd_wgt_subst load from that
+layer's accumulators, which are never written while it is disabled. The
+mutant makes the copy on every idle cycle, reset included, so the operand
+takes its one new value in reset, where the hold assertion is off, and every
+later load carries the value it already holds. It would differ only if a
+flush in mid-solve were followed, without an idle cycle, by a job that
+disables the layer, which the unit bench does not produce. The row is waived
+with that reason. The bench's run that starts a one-layer job from random
+state (seed 5) was added for it and did not kill it.
 
 Rows m38 and m40 change a saturating compare, ``>`` to ``>=`` in
 ckd_cov_norm and ``<`` to ``<=`` in ckd_eq_layer. The two compares differ
