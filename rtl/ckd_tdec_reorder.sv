@@ -223,7 +223,7 @@ module ckd_tdec_reorder
         .Width($bits(cplx16_t))
     ) u_ram (
         .clk_i  (clk_i),
-        .req_i  (port_request_q[bank] && rst_ni),
+        .req_i  (port_request_q[bank]),
         .we_i   (port_write_q[bank]),
         .addr_i (port_addr_q[bank]),
         .wdata_i(port_data_q[bank]),

@@ -5,7 +5,7 @@ module tb_ckd_tdec;
   localparam int unsigned TimeoutCycles = 4_000_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic flush = 1'b0;
   job_t job;
   logic eq_valid;
@@ -17,6 +17,11 @@ module tb_ckd_tdec;
   logic idle;
 
   always #1 clk = !clk;
+
+  // Reset falls at time zero, so the asynchronous clears act before the first
+  // edge. A reset that is low from the start has no edge, and the random
+  // initial RAM requests would then reach the first edge.
+  initial rst_n = 1'b0;
 
   ckd_tdec dut (
       .clk_i      (clk),
