@@ -130,6 +130,16 @@ the last row and the bits past B in the last column are never used. A unit
 that shapes its words so that W and B fill whole macros wastes nothing, for
 example a 273 × 512 array kept as 546 words of 256 bits.
 
+``ckd_ram_sp`` can also give the last row a shallower macro than the full rows
+above it. It takes such a pair when the pair costs less under the same charge
+and needs no more macros than the single macro of ``ram_macro_choice``,
+because every macro of the platform leaks the same 128.9 µW in its Liberty
+file whatever its size. The last row then takes the low address bits of its
+own macro. A 273 × 256 array, for example, is one 256 × 256 macro and one
+64 × 256 macro instead of five 64 × 256 macros, with the same 81,920 bits and
+4,269 µm² of macro area instead of 7,587 µm². ``ckd_ram_1r1w`` tiles with one
+macro only.
+
 Only the macro row that holds the address is enabled on an access, and no
 macro is enabled on a cycle without an access. The wrapper registers which
 row was read and selects its output. It relies on the macro output changing
@@ -147,12 +157,18 @@ the old contents when a word is read and written in one cycle.
    * - ckd_ram_sp 100×100
      - 1 row × 2 columns of 128×64
      - 61 %
+   * - ckd_ram_sp 273×256
+     - 1 × 1 of 256×256, last row 1 of 64×256
+     - 85 %
    * - ckd_ram_sp 273×512
-     - 5 × 2 of 64×256
+     - 1 × 2 of 256×256, last row 2 of 64×256
      - 85 %
    * - ckd_ram_sp 546×256
-     - 9 × 1 of 64×256
+     - 2 × 1 of 256×256, last row 1 of 64×256
      - 95 %
+   * - ckd_ram_sp 1092×68
+     - 4 × 2 of 256×34, last row 2 of 128×64
+     - 86 %
    * - ckd_ram_sp 1092×512
      - 5 × 2 of 256×256
      - 85 %

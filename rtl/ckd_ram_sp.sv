@@ -15,6 +15,68 @@ module ckd_ram_sp
 
   localparam int unsigned AddrWidth = $clog2(Words);
 
+  typedef struct packed {
+    int unsigned main;
+    int unsigned tail;
+  } layout_t;
+
+  function automatic longint unsigned tiles(ram_macro_t macro, int unsigned words,
+                                            int unsigned width);
+    longint unsigned depth;
+    longint unsigned bits;
+    depth = 64'(macro.depth);
+    bits  = 64'(macro.width);
+    return ((64'(words) + depth - 1) / depth) * ((64'(width) + bits - 1) / bits);
+  endfunction
+
+  function automatic longint unsigned macro_cost(ram_macro_t macro);
+    return 64'(macro.depth) * 64'(macro.width) + 64'(RamFlopBits);
+  endfunction
+
+  // The full rows take the macro of ram_macro_choice, or another macro whose
+  // depth leaves a remainder that a shallower macro holds in one last row.
+  // The pair is taken when it costs fewer bits under the same rule and needs
+  // no more macros, because every macro leaks the same whatever its size.
+  function automatic layout_t macro_layout(int unsigned words, int unsigned width);
+    layout_t best;
+    longint unsigned best_cost;
+    longint unsigned uniform_count;
+    best.main = ram_macro_choice(RamSpMacros, words, width);
+    best.tail = best.main;
+    best_cost = tiles(RamSpMacros[best.main], words, width) * macro_cost(RamSpMacros[best.main]);
+    uniform_count = tiles(RamSpMacros[best.main], words, width);
+    for (int unsigned main = 0; main < RamMacroSlots; main++) begin
+      for (int unsigned tail = 0; tail < RamMacroSlots; tail++) begin
+        int unsigned main_depth;
+        int unsigned tail_depth;
+        int unsigned rest;
+        longint unsigned full_rows;
+        longint unsigned count;
+        longint unsigned cost;
+        main_depth = RamSpMacros[main].depth;
+        tail_depth = RamSpMacros[tail].depth;
+        if (main_depth != 0 && tail_depth != 0 && tail_depth < main_depth &&
+            words > main_depth) begin
+          rest = words % main_depth;
+          full_rows = 64'(words / main_depth);
+          if (rest != 0 && rest <= tail_depth) begin
+            count = full_rows * tiles(RamSpMacros[main], main_depth, width) +
+                tiles(RamSpMacros[tail], rest, width);
+            cost = full_rows * tiles(RamSpMacros[main], main_depth, width) *
+                macro_cost(RamSpMacros[main]) +
+                tiles(RamSpMacros[tail], rest, width) * macro_cost(RamSpMacros[tail]);
+            if (cost < best_cost && count <= uniform_count) begin
+              best_cost = cost;
+              best.main = main;
+              best.tail = tail;
+            end
+          end
+        end
+      end
+    end
+    return best;
+  endfunction
+
   if (Words < 2) begin : g_words_check
     $error("ckd_ram_sp needs at least two words");
   end
@@ -37,13 +99,18 @@ module ckd_ram_sp
 
   end else begin : g_macro
 
-    localparam int unsigned Kind = ram_macro_choice(RamSpMacros, Words, Width);
+    localparam layout_t Layout = macro_layout(Words, Width);
+    localparam int unsigned Kind = Layout.main;
+    localparam int unsigned TailKind = Layout.tail;
     localparam int unsigned MacroDepth = RamSpMacros[Kind].depth;
     localparam int unsigned MacroWidth = RamSpMacros[Kind].width;
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+    localparam int unsigned TailWidth = RamSpMacros[TailKind].width;
     localparam int unsigned TilesDeep = (Words + MacroDepth - 1) / MacroDepth;
     localparam int unsigned TilesWide = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned RowWidth = TilesWide * MacroWidth;
+    localparam int unsigned TailWide = (Width + TailWidth - 1) / TailWidth;
+    localparam int unsigned RowWidth = (TilesWide * MacroWidth > TailWide * TailWidth) ?
+        TilesWide * MacroWidth : TailWide * TailWidth;
 
     logic [AddrWidth-1:0] tile_index;
     logic [MacroAddrWidth-1:0] macro_addr;
@@ -85,18 +152,32 @@ module ckd_ram_sp
       end
     end
 
-    // macro array
+    // macro array; the last row holds fewer words than the main depth, so it
+    // takes the low address bits of its own macro
     for (genvar row = 0; row < TilesDeep; row++) begin : g_row
-      for (genvar column = 0; column < TilesWide; column++) begin : g_column
-        case (Kind)
+      localparam int unsigned RowKind = (row == TilesDeep - 1) ? TailKind : Kind;
+      localparam int unsigned RowMacroWidth = RamSpMacros[RowKind].width;
+      localparam int unsigned RowAddrWidth = $clog2(RamSpMacros[RowKind].depth);
+      localparam int unsigned Columns = (Width + RowMacroWidth - 1) / RowMacroWidth;
+
+      logic [RowAddrWidth-1:0] row_addr;
+
+      assign row_addr = macro_addr[RowAddrWidth-1:0];
+
+      if (Columns * RowMacroWidth < RowWidth) begin : g_rdata_pad
+        assign row_rdata[row][RowWidth-1:Columns*RowMacroWidth] = '0;
+      end
+
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        case (RowKind)
           0: begin : g_64x21
             fakeram7_64x21 u_macro (
                 .clk    (clk_i),
                 .ce_in  (tile_select[row]),
                 .we_in  (we_i),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
-                .rd_out (row_rdata[row][column*MacroWidth+:MacroWidth])
+                .addr_in(row_addr),
+                .wd_in  (macro_wdata[column*RowMacroWidth+:RowMacroWidth]),
+                .rd_out (row_rdata[row][column*RowMacroWidth+:RowMacroWidth])
             );
           end
           1: begin : g_64x25
@@ -104,9 +185,9 @@ module ckd_ram_sp
                 .clk    (clk_i),
                 .ce_in  (tile_select[row]),
                 .we_in  (we_i),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
-                .rd_out (row_rdata[row][column*MacroWidth+:MacroWidth])
+                .addr_in(row_addr),
+                .wd_in  (macro_wdata[column*RowMacroWidth+:RowMacroWidth]),
+                .rd_out (row_rdata[row][column*RowMacroWidth+:RowMacroWidth])
             );
           end
           2: begin : g_64x28
@@ -114,9 +195,9 @@ module ckd_ram_sp
                 .clk    (clk_i),
                 .ce_in  (tile_select[row]),
                 .we_in  (we_i),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
-                .rd_out (row_rdata[row][column*MacroWidth+:MacroWidth])
+                .addr_in(row_addr),
+                .wd_in  (macro_wdata[column*RowMacroWidth+:RowMacroWidth]),
+                .rd_out (row_rdata[row][column*RowMacroWidth+:RowMacroWidth])
             );
           end
           3: begin : g_64x256
@@ -124,9 +205,9 @@ module ckd_ram_sp
                 .clk    (clk_i),
                 .ce_in  (tile_select[row]),
                 .we_in  (we_i),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
-                .rd_out (row_rdata[row][column*MacroWidth+:MacroWidth])
+                .addr_in(row_addr),
+                .wd_in  (macro_wdata[column*RowMacroWidth+:RowMacroWidth]),
+                .rd_out (row_rdata[row][column*RowMacroWidth+:RowMacroWidth])
             );
           end
           4: begin : g_128x64
@@ -134,9 +215,9 @@ module ckd_ram_sp
                 .clk    (clk_i),
                 .ce_in  (tile_select[row]),
                 .we_in  (we_i),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
-                .rd_out (row_rdata[row][column*MacroWidth+:MacroWidth])
+                .addr_in(row_addr),
+                .wd_in  (macro_wdata[column*RowMacroWidth+:RowMacroWidth]),
+                .rd_out (row_rdata[row][column*RowMacroWidth+:RowMacroWidth])
             );
           end
           5: begin : g_256x32
@@ -144,9 +225,9 @@ module ckd_ram_sp
                 .clk    (clk_i),
                 .ce_in  (tile_select[row]),
                 .we_in  (we_i),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
-                .rd_out (row_rdata[row][column*MacroWidth+:MacroWidth])
+                .addr_in(row_addr),
+                .wd_in  (macro_wdata[column*RowMacroWidth+:RowMacroWidth]),
+                .rd_out (row_rdata[row][column*RowMacroWidth+:RowMacroWidth])
             );
           end
           6: begin : g_256x34
@@ -154,9 +235,9 @@ module ckd_ram_sp
                 .clk    (clk_i),
                 .ce_in  (tile_select[row]),
                 .we_in  (we_i),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
-                .rd_out (row_rdata[row][column*MacroWidth+:MacroWidth])
+                .addr_in(row_addr),
+                .wd_in  (macro_wdata[column*RowMacroWidth+:RowMacroWidth]),
+                .rd_out (row_rdata[row][column*RowMacroWidth+:RowMacroWidth])
             );
           end
           7: begin : g_256x256
@@ -164,9 +245,9 @@ module ckd_ram_sp
                 .clk    (clk_i),
                 .ce_in  (tile_select[row]),
                 .we_in  (we_i),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
-                .rd_out (row_rdata[row][column*MacroWidth+:MacroWidth])
+                .addr_in(row_addr),
+                .wd_in  (macro_wdata[column*RowMacroWidth+:RowMacroWidth]),
+                .rd_out (row_rdata[row][column*RowMacroWidth+:RowMacroWidth])
             );
           end
           default:
@@ -175,9 +256,9 @@ module ckd_ram_sp
                 .clk    (clk_i),
                 .ce_in  (tile_select[row]),
                 .we_in  (we_i),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata[column*MacroWidth+:MacroWidth]),
-                .rd_out (row_rdata[row][column*MacroWidth+:MacroWidth])
+                .addr_in(row_addr),
+                .wd_in  (macro_wdata[column*RowMacroWidth+:RowMacroWidth]),
+                .rd_out (row_rdata[row][column*RowMacroWidth+:RowMacroWidth])
             );
           end
         endcase
