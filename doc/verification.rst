@@ -1160,6 +1160,45 @@ it in the two Verilator builds of about 2 minutes each; the runs take 5 to
 15 s. The run with the sweep and the slowest configurations took 11 minutes
 more.
 
+Low-power rules
+---------------
+
+The assertions below check the first low-power rule of the specification,
+that unused antenna and layer lanes hold their multiplier operands. Each one
+registers the lane's enable and, in the next cycle, requires every named
+register of a lane that was disabled to keep its value, so it fails in the
+first cycle in which a register of an unused lane changes. They run
+in their unit benches and in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Rule
+     - Assertion
+     - Registers held
+   * - Unused antenna and layer lanes hold their multiplier operands
+     - ``disabled_antenna_held`` in ckd_eq, per antenna
+     - the grid sample, its registered copy and the I + Q and Q − I sums that
+       the weight apply multiplies
+   * - Unused antenna and layer lanes hold their multiplier operands
+     - ``disabled_antenna_layer_held`` in ckd_eq, per antenna and layer
+     - the antenna's weight operand and its three weight-apply products
+   * - Unused antenna and layer lanes hold their multiplier operands
+     - ``disabled_layer_held`` in ckd_eq, per layer
+     - the layer's weight operands, weight-apply products, the operands and
+       products of the bias removal and of the derotation
+   * - Unused antenna and layer lanes hold their multiplier operands
+     - the ``g_held`` assertions in ckd_dmrs_cinit and ckd_dmrs_gold, per
+       layer
+     - the c_init operands and products, and the x2 generator
+
+ckd_tdec serves the one layer of a DFT-s-OFDM job and has no antenna or layer
+lanes, so it has no such assertion. Mutant m50 removes the antenna enable of
+the weight operand register in ckd_eq, and the ckd_eq unit bench, which runs
+jobs with fewer than four antennas and layers, kills it through
+``disabled_antenna_layer_held``.
+
 Mutation
 --------
 
@@ -1266,6 +1305,10 @@ command still gives its rows.
      - m35
    * - m37 to m42
      - ``draw.py --seed 20261220 --kind datapath --per-unit 0 --extra 6``
+     - none
+   * - m50
+     - written by hand for a low-power rule assertion, operator
+       ``enable-drop`` (an enable term removed)
      - none
 
 The table holds 36 rows, 18 control and 18 datapath. Before the datapath

@@ -455,8 +455,11 @@ module ckd_eq
 
   always_ff @(posedge clk_i) begin
     for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      if (load_step[layer]) begin
-        w1_q[layer] <= read_pair[tag_q[0].bank][layer/2][(layer%2)*PairWidth/2+:PairWidth/2];
+      for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+        if (load_step[layer] && job_i.antenna_enable[antenna]) begin
+          w1_q[layer][antenna] <= read_pair[tag_q[0].bank][layer/2][(layer%2)*PairWidth/2+
+              antenna*$bits(cplx16_t)+:$bits(cplx16_t)];
+        end
       end
     end
   end
@@ -736,6 +739,77 @@ module ckd_eq
       !job_i.layer_enable[layer] |-> (skid_in.x[layer] == '0) &&
         (skid_in.sinr[layer] == '0))
     else $error("ckd_eq: disabled layer reaches the output");
+  end
+
+  // disabled antennas and layers hold their multiplier operands and products
+  for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna_held
+    logic held_q;
+
+    always_ff @(posedge clk_i) begin
+      held_q <= rst_ni && !job_i.antenna_enable[antenna];
+    end
+
+    disabled_antenna_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> $stable(
+        y0_q[antenna]
+    ) && $stable(
+        y1_q[antenna]
+    ) && $stable(
+        y_sum1_q[antenna]
+    ) && $stable(
+        y_diff1_q[antenna]
+    ))
+    else $error("ckd_eq: disabled antenna multiplier operands moved");
+
+    for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer
+      disabled_antenna_layer_held :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> $stable(
+          w1_q[layer][antenna]
+      ) && $stable(
+          g_layer_path[layer].u_layer.shared_q[antenna]
+      ) && $stable(
+          g_layer_path[layer].u_layer.sum_product_q[antenna]
+      ) && $stable(
+          g_layer_path[layer].u_layer.diff_product_q[antenna]
+      ))
+      else $error("ckd_eq: disabled antenna multiplier operands moved in layer %0d", layer);
+    end
+  end
+
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer_held
+    logic held_q;
+
+    always_ff @(posedge clk_i) begin
+      held_q <= rst_ni && !job_i.layer_enable[layer];
+    end
+
+    disabled_layer_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> $stable(
+        w1_q[layer]
+    ) && $stable(
+        g_layer_path[layer].u_layer.shared_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.sum_product_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.diff_product_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.u_re_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.u_im_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.biased_re_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.biased_im_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.o_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.rotate_cos_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.rotate_sin_q
+    ) && $stable(
+        g_layer_path[layer].u_layer.rotate_both_q
+    ))
+    else $error("ckd_eq: disabled layer multiplier operands moved");
   end
 `endif
 
