@@ -3,7 +3,9 @@ Design review
 
 The architecture was reviewed before any RTL by reviewers who had no part in
 it and worked from the requirements and the plan alone. A second reading of the
-plan and the requirements added DR-12 and DR-13. Each finding below was checked
+plan and the requirements added DR-12 and DR-13, and DR-14 records the order
+in which ckd_tdec places the stages of a transform on its slots, which the plan
+left open. Each finding below was checked
 against the plan and the plan was changed as stated. The last two columns name
 the tests, assertions or proofs that cover the finding and give their last
 result on the design as it stands, with the make target that ran them.
@@ -179,3 +181,19 @@ result on the design as it stands, with the make target that ran them.
        top-level case ``case_double_symbol_cfo``.
      - All pass: the decode bench (``make unit-test``), the model test
        (``make model-test``) and the case (``make tb-test``).
+   * - DR-14
+     - The plan named the stage delay RAMs of ckd_tdec but not which hardware
+       stage runs which stage of a transform. With six slots and radix 5 built
+       in the last three only, stages placed in plan order from slot 0 put
+       radix 5 of N = 125 (M = 1,500, stages 4, 5, 5, 5 and the radix-3 point)
+       into slots 1 and 2, which have neither a radix-5 butterfly nor a fourth
+       bank. N = 5, 25, 75 and 250 fail the same way.
+     - high
+     - The 4s, the 2 and the 3s of the plan run from slot 0 upwards and the 5s
+       end in slot 5. The slots between them pass their input straight on, and
+       each slot's bank depths are the longest lengths that this order gives
+       it.
+     - ckd_tdec unit bench: every one of the 53 sizes N = 2^a·3^b·5^c up to
+       273 runs to its end, checked bit for bit against the fixed-point model
+       and with an error below −55 dB against ``numpy.fft``, with two seeds.
+     - Passes, 53 of 53 sizes (``make -C dv/unit/tdec test``).
