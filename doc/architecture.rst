@@ -551,8 +551,9 @@ R - 1 the banks give the butterfly its first R - 1 inputs, and results 1 to
 R - 1 are written back. Inputs and results are written at one pipeline
 position (two cycles after the input in slot 0, three in the other slots),
 so a bank sees at most one read and one write per cycle and maps to a 1R1W
-register file. Every bank is a macro, the shortest ones included, because in
-flops the banks of 15 words or fewer held 2,808 flip-flops. With L = 3 in
+register file. The banks of slots 4 and 5 (15 and 3 words) are flops and
+every other bank is a macro, because a macro leaks far more than the flops of
+so short a bank. With L = 3 in
 slots 1 to 5 the write comes too late, so the stage takes the input of
 bank R - 2 from its input pipeline and reads each result two cycles before
 its output position instead of at the input. No other length is at or below
@@ -589,13 +590,14 @@ the job's last transfer are held for layer 0 only, the layer of a DFT-s-OFDM
 job, and leave with the other layers at zero.
 
 Each bank of the weight RAM holds two arrays. The weights of a layer pair
-fill one 256-bit word per PRB, so each bank has two arrays of 273 words (five
-64 × 256 macros each), read together at the first RE of a PRB. The values of
-one layer (weight exponent, 1/β with its exponent, SINR and CFO, 68 bits) fill
-one word per PRB and layer, 1,092 words in ten 256 × 34 macros, read one layer
-per cycle from the first RE of the PRB on. The word of the fourth layer
-arrives in time for the exponent shift of that RE. The macros of both banks
-hold 501,760 bits, of which 428,064 are used (85 %). A PRB transfer from
+fill one 256-bit word per PRB, so each bank has two arrays of 273 words (a
+256 × 256 macro and a 64 × 256 macro each), read together at the first RE of a
+PRB. The values of one layer (weight exponent, 1/β with its exponent, SINR and
+CFO, 68 bits) fill one word per PRB and layer, 1,092 words in eight 256 × 34
+macros and two 128 × 64 macros, read one layer per cycle from the first RE of
+the PRB on. The word of the fourth layer arrives in time for the exponent shift
+of that RE. The 28 macros of both banks hold 499,712 bits, of which 428,064 are
+used (86 %). A PRB transfer from
 ckd_wgt writes one value word per cycle, so ckd_eq holds it for three cycles,
 which the 27-cycle solve interval hides.
 
