@@ -70,19 +70,20 @@ Missed targets
   that say "synthesized alone" come from ``make synth SYNTH_TOPS=<unit>``
   runs made while a unit run still mapped the unit flat, before stage modules
   were kept, so the same target now gives somewhat larger figures.
-* Setup at 2.78 ns in ``make synth`` of ``ckd_top``: the paths from the reset
-  synchronizer into the bank requests of ckd_tdec's reorder RAMs fail by up
-  to 29.4 ns, because ckd_tdec_reorder gates each request with the synchronized
-  reset (``port_request_q[bank] && rst_ni``), and before placement that reset
-  is one unbuffered net with tens of thousands of loads. Every other unit's
-  worst path meets with at least 803.7 ps. Two fixes were tried. Dropping the
-  reset term, which changes no function because ``port_request_q`` is cleared
-  by the same reset, made the RAM wrapper's address assertion fire in the
-  ckd_tdec bench on the first clock edge, before the reset had cleared the
-  random initial request, so it was reverted. Declaring the synchronizer's
-  output an ideal network in the report script did not change the timing in
-  OpenSTA and was reverted. The next step is a bench reset that falls after
-  time zero, or the request held low by a flop that the reset clears.
+* Setup at 2.78 ns in ``make synth`` of ``ckd_top`` is not measured on the
+  present RTL. The last whole-top run failed by up to 29.4 ns on the paths
+  from the reset synchronizer into the bank requests of ckd_tdec's reorder
+  RAMs, because ckd_tdec_reorder then gated each request with the
+  synchronized reset, which is one unbuffered net before placement. That term
+  has been removed: each request comes from its own flop
+  (``port_request_q``), which the same reset clears, so no reset net of
+  ckd_tdec or ckd_eq feeds data logic any more. ckd_tdec synthesized alone
+  (``make synth SYNTH_TOPS=ckd_tdec``) meets 2.78 ns with 1,237.8 ps
+  (1,231.8 ps before the change), on a path from the plan into a butterfly
+  of slot 3. In the last whole-top run every other
+  unit's worst path met with at least 803.7 ps. The ckd_tdec bench now lowers
+  its reset at time zero, so the asynchronous clears act before the first
+  clock edge and the RAM wrappers never see the random initial request.
 * ckd_ls (115,159 cells) and ckd_cov (162,057 cells) keep the multipliers
   that one RE per cycle needs. In pass 2 of use case 1 every RE carries the
   pilots of two layers on four antennas and every RE is a residual RE, so
@@ -112,8 +113,11 @@ Missed targets
   it into a register file needs a new schedule. The limb multipliers of the
   two engines still register their partial products.
 * ckd_tdec still misses its share of the size budget. Synthesized alone
-  (``make synth SYNTH_TOPS=ckd_tdec``) it holds 178,483 cells, 7,877
-  flip-flops and 75 macros, with 1,223 ps of setup slack. The stream brings
+  (``make synth SYNTH_TOPS=ckd_tdec``) it holds 197,168 cells, 10,793
+  flip-flops and 67 macros, with 1,237.8 ps of setup slack. Its eight stage
+  banks of 15 and 3 words moved from macros into flops for their leakage,
+  which added 14,810 cells and 2,872 flip-flops (182,358 cells, 7,921
+  flip-flops and 75 macros before, doc/synthesis.rst has the comparison). The stream brings
   one sample every cycle, so every slot keeps a whole butterfly and a
   three-multiply rotation. The 18 rotation multipliers, the three radix-5
   butterflies and the radix-3 products of five slots and the point hold most
@@ -136,8 +140,10 @@ Missed targets
   keeps 24 more. Fewer would need
   a slower filter, and at half rate pass 2 of use case 1 would take about
   6,500 cycles longer (two positions of 3,276 RE positions).
-* ckd_eq synthesized alone (``make synth SYNTH_TOPS=ckd_eq``) holds 184,910
-  cells, 7,308 flip-flops and 40 macros, with 642 ps of setup slack. Its 48
+* ckd_eq synthesized alone (``make synth SYNTH_TOPS=ckd_eq``) holds 187,441
+  cells, 7,284 flip-flops and 28 macros in 46,534 µm², with 660 ps of setup
+  slack (184,910 cells, 7,308 flip-flops and 40 macros in 60,213 µm² before
+  the weight RAM took 256 × 256 macros). Its 48
   multipliers of the 4×4 weight apply, 12 of the rotation and 8 of the bias
   removal each serve one layer of one RE position in every cycle, because
   the architecture's rate is one RE position per cycle. Only the CFO drift is
@@ -165,9 +171,24 @@ Weaknesses
   to the fixed-point model's LLRs and reports within 1 LSB (``make
   tb-test``). On RTL copies that skip the pass-2 rotation of ckd_ls or
   despread before removing the ramp, the case fails.
-* The ckd_eq weight RAM uses about 85 % of its macro bits (273 of 320 rows of
-  the weight arrays, 1,092 of 1,280 rows of the value arrays), because a
-  273-PRB carrier does not tile the 64-word and 256-word macros.
+* The ckd_eq weight RAM uses 86 % of its macro bits (428,064 of 499,712). A
+  weight array of 273 words is one 256 × 256 and one 64 × 256 macro, so 273
+  of its 320 rows are used, and a value array of 1,092 words is four rows of
+  256 × 34 macros and a last row of 128 × 64 macros, so 1,092 of 1,152 rows
+  are used, in 68 of 128 bits in the last row. A 273-PRB carrier does not
+  tile the 64-word and 256-word macros, and only the 32-word register file
+  would fit the weight arrays more closely (88 % of its bits, in 54 macros
+  per array instead of two).
+* The macro choice of the RAM wrappers charges each macro 4,096 bits on top
+  of its own bits, but the Liberty file of every macro gives the same leakage
+  of 128.9 µW, that of about 19,000 flip-flops of the kind the flow maps
+  (DFFHQx4_ASAP7_75t_R, 6.7 nW). By leakage fewer and larger macros would
+  often win. The 75 macros of ckd_tdec before its short banks moved to flops
+  leaked 9,668 µW of the unit's 10,027 µW, and its two reorder banks take 26
+  macros of 256 × 32 where four of 2048 × 39 would hold them with 2,836 µW
+  less leakage and 4,472 µm² more macro area. The rule is unchanged, and
+  ``ckd_ram_sp`` only uses the leakage to refuse a last-row macro that adds
+  macros.
 * ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
   about 6e-5 low for a power-of-two PRB count, which moves the segment SINR
   by up to about 10 % above 30 dB.

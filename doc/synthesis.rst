@@ -229,10 +229,11 @@ kept stage modules: synthesized flat as tops of their own, they come to
 
 The worst hold slack is 40.3 ps. The worst setup slack is −29.4 ns, with a
 total negative slack of 1,526 ns, on paths from the reset synchronizer into
-the bank requests of ckd_tdec. ckd_tdec gates the request of each reorder RAM
-bank with the synchronized reset, and before placement that reset is one
-unbuffered net with tens of thousands of loads, so the path carries the delay
-of that net. Whether any failing endpoint of ckd_tdec has another cause was
+the bank requests of ckd_tdec. In that run ckd_tdec gated the request of each
+reorder RAM bank with the synchronized reset, and before placement that reset
+is one unbuffered net with tens of thousands of loads, so the path carried the
+delay of that net. The reset term has since been removed, and the run has not
+been repeated. Whether any failing endpoint of ckd_tdec has another cause was
 not read from this run. ckd_tdec synthesized alone, where the reset is a
 port, meets 2.78 ns with 1,223 ps to spare. The worst path into every other
 unit, through every clock gate enable (at least 1,833.2 ps) and to the ports
@@ -295,4 +296,92 @@ meets 2.78 ns:
      - 44
      - ``u_wgt/u_build/u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build/g_lane[1].k1_q[23]$_DFFE_PP_/D``
 
+Unit RAM choices
+----------------
+
+ckd_eq keeps its weights and per-PRB values in ``ckd_ram_sp`` arrays of 273
+and 1,092 words. With the last macro row allowed its own macro (see the leaf
+library chapter), each weight array is one 256 × 256 and one 64 × 256 macro
+instead of five 64 × 256 macros, and each value array ends in two 128 × 64
+macros instead of two 256 × 34 macros. The leakage below is the sum over the
+cells of the yosys netlist (``synth_stat.txt``) of their Liberty leakage,
+128.9 µW for every macro and the mean of the state-dependent values at the
+slow corner for a standard cell.
+
+.. list-table:: ckd_eq alone (``make synth SYNTH_TOPS=ckd_eq SYNTH_CORES=2``)
+   :header-rows: 1
+   :widths: 28 18 18
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 184,910
+     - 187,441
+   * - Area (µm²)
+     - 60,212.6
+     - 46,533.9
+   * - Registers
+     - 7,308
+     - 7,284
+   * - Macros
+     - 40
+     - 28
+   * - Macro bits, of which 428,064 used
+     - 501,760 (85.3 %)
+     - 499,712 (85.7 %)
+   * - Leakage (µW)
+     - 5,547
+     - 4,001
+   * - Worst setup slack (ps)
+     - 641.7
+     - 660.0
+
+ckd_tdec keeps the delay banks of slots 4 and 5 (four banks of 15 words and
+four of 3 words, 36 bits each) in flops and every longer bank in a macro. As
+macros the eight banks are eight fakeregfile_32x46, which take 659.3 µm² and
+leak 1,031.2 µW by their Liberty files. In flops they hold 2,872 flip-flops of
+the kind that the flow maps (DFFHQx4_ASAP7_75t_R, 0.3645 µm² and 6.7 nW),
+which take 1,046.8 µm² and leak 19.2 µW, so by the Liberty figures of the
+flip-flops and the macros the flops are lower in area plus leakage (1,066
+against 1,690 in µm² plus µW). The whole unit, where the flop banks also need
+their read multiplexers and write enables, grows by 1,410 µm² and 14,810
+cells and leaks 990 µW less. Summed the same way, the unit is then 420 higher
+with flops than with macros. The flops are kept because the block puts power
+first, and the ``FlopBankWords`` threshold in ``ckd_tdec_stage`` moves them
+back.
+
+.. list-table:: ckd_tdec alone (``make synth SYNTH_TOPS=ckd_tdec SYNTH_CORES=2``)
+   :header-rows: 1
+   :widths: 28 18 18
+
+   * - Figure
+     - Banks in macros
+     - Banks in flops
+   * - Cells
+     - 182,358
+     - 197,168
+   * - Area (µm²)
+     - 41,269.7
+     - 42,679.7
+   * - Registers
+     - 7,921
+     - 10,793
+   * - Macros
+     - 75
+     - 67
+   * - Macro bits
+     - 519,680
+     - 507,904
+   * - Leakage (µW)
+     - 10,027
+     - 9,036
+   * - Worst setup slack (ps)
+     - 1,231.8
+     - 1,237.8
+
+Both unit runs keep the stage modules of the unit as modules of their own, as
+the flow of this chapter does. The run with the banks in macros also still
+gated the reorder RAM requests with the reset, which does not change a unit
+run because the reset is a port there.
 doc/known_issues.rst lists the size and timing work that is still open.
