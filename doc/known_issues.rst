@@ -80,10 +80,10 @@ Missed targets
   ckd_tdec or ckd_eq feeds data logic any more. ckd_tdec synthesized alone
   (``make synth SYNTH_TOPS=ckd_tdec``) meets 2.78 ns with 1,237.8 ps
   (1,231.8 ps before the change), on a path from the plan into a butterfly
-  of slot 3. In the last whole-top run every other
-  unit's worst path met with at least 803.7 ps. The ckd_tdec bench now lowers
-  its reset at time zero, so the asynchronous clears act before the first
-  clock edge and the RAM wrappers never see the random initial request.
+  of slot 3. In the last whole-top run every other unit's worst path met
+  with at least 803.7 ps. The ckd_tdec bench now lowers its reset at time
+  zero, so the asynchronous clears act before the first clock edge and the
+  RAM wrappers never see the random initial request.
 * ckd_ls (115,159 cells) and ckd_cov (162,057 cells) keep the multipliers
   that one RE per cycle needs. In pass 2 of use case 1 every RE carries the
   pilots of two layers on four antennas and every RE is a residual RE, so
@@ -116,10 +116,10 @@ Missed targets
   (``make synth SYNTH_TOPS=ckd_tdec``) it holds 197,168 cells, 10,793
   flip-flops and 67 macros, with 1,237.8 ps of setup slack. Its eight stage
   banks of 15 and 3 words moved from macros into flops for their leakage,
-  which added 14,810 cells and 2,872 flip-flops (182,358 cells, 7,921
-  flip-flops and 75 macros before, doc/synthesis.rst has the comparison). The stream brings
-  one sample every cycle, so every slot keeps a whole butterfly and a
-  three-multiply rotation. The 18 rotation multipliers, the three radix-5
+  which added 14,810 cells and 2,872 flip-flops to the 182,358 cells, 7,921
+  flip-flops and 75 macros before (doc/synthesis.rst compares the two). The
+  stream brings one sample every cycle, so every slot keeps a whole butterfly
+  and a three-multiply rotation. The 18 rotation multipliers, the three radix-5
   butterflies and the radix-3 products of five slots and the point hold most
   of the cells, and the pipeline registers of six slots most of the
   flip-flops. Going further needs a transform that reads several samples of a
