@@ -4,8 +4,10 @@ Design review
 The architecture was reviewed before any RTL by reviewers who had no part in
 it and worked from the requirements and the plan alone. A second reading of the
 plan and the requirements added DR-12 and DR-13. DR-14 covers the ckd_wgt
-schedule of one solve every 32 cycles on shared engines. Each finding below was
-checked against the plan and the plan was changed as stated. The last two columns name
+schedule of one solve every 32 cycles on shared engines, and DR-15 the order
+in which ckd_tdec places the stages of a transform on its slots, which the plan
+left open. Each finding below was checked against the plan and the plan was
+changed as stated. The last two columns name
 the tests, assertions or proofs that cover the finding and give their last
 result on the design as it stands, with the make target that ran them.
 
@@ -202,3 +204,19 @@ result on the design as it stands, with the make target that ran them.
      - Both pass: the bench with a longest interval of 32 cycles in all five
        runs (``make -C dv/unit/wgt test``), and ``case_full_band_uc1`` in
        78,959 cycles (``make tb-test``).
+   * - DR-15
+     - The plan named the stage delay RAMs of ckd_tdec but not which hardware
+       stage runs which stage of a transform. With six slots and radix 5 built
+       in the last three only, stages placed in plan order from slot 0 put
+       radix 5 of N = 125 (M = 1,500, stages 4, 5, 5, 5 and the radix-3 point)
+       into slots 1 and 2, which have neither a radix-5 butterfly nor a fourth
+       bank. N = 5, 25, 75 and 250 fail the same way.
+     - high
+     - The 4s, the 2 and the 3s of the plan run from slot 0 upwards and the 5s
+       end in slot 5. The slots between them pass their input straight on, and
+       each slot's bank depths are the longest lengths that this order gives
+       it.
+     - ckd_tdec unit bench: every one of the 53 sizes N = 2^a·3^b·5^c up to
+       273 runs to its end, checked bit for bit against the fixed-point model
+       and with an error below −55 dB against ``numpy.fft``, with two seeds.
+     - Passes, 53 of 53 sizes (``make -C dv/unit/tdec test``).
