@@ -74,6 +74,7 @@ module ckd_cmd
   logic desc_error;
   logic record_error;
   logic fatal_set;
+  logic fatal_now;
   logic abort_run;
   logic abort_miss;
   logic abort_late;
@@ -115,6 +116,10 @@ module ckd_cmd
   // a status pulse of ckd_dma stays high if its gate closes right after the pulse was set,
   // so a pulse counts only in the cycle after a clocked edge of ckd_dma.
   logic dma_clocked_q;
+  // ckd_cmd_seq reads the pulses unmasked. ckd_dma raises job_done, read_error and write_error
+  // only for the bursts and LLRs of a running job and the record pulses only in SeqRecordWait,
+  // and its gate is open in the cycle after each of them, so a closed gate holds all five low
+  // (pulses_clocked below).
   // every pulse is used in ckd_cmd_seq or ckd_cmd_regs
   /* verilator lint_off UNUSEDSIGNAL */
   dma_status_t dma_status;
@@ -140,7 +145,10 @@ module ckd_cmd
     end
   end
 
+  // The ring and the sequencer take the error response itself as well, so that no fetch is
+  // issued in the cycle of the error and no record is raised before STATUS.FATAL is set.
   assign fatal_set = desc_error || record_error;
+  assign fatal_now = fatal || fatal_set;
   assign idle = ring_idle && seq_idle && dma_status.idle;
 
   ckd_cmd_regs #(
@@ -191,7 +199,7 @@ module ckd_cmd
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .enable_i         (enable),
-      .fatal_i          (fatal),
+      .fatal_i          (fatal_now),
       .discard_o        (discard),
       .time_o           (time_now),
       .dring_base_i     (dring_base),
@@ -249,15 +257,13 @@ module ckd_cmd
       .error_o     (decode_error)
   );
 
-  // the sequencer takes the error response itself as well, so that a record is not raised in
-  // the cycle after the error, before STATUS.FATAL is set
   ckd_cmd_seq #(
       .TimeWidth(TimeWidth)
   ) u_seq (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .discard_i        (discard),
-      .fatal_i          (fatal || fatal_set),
+      .fatal_i          (fatal_now),
       .slot_ready_i     (slot_ready),
       .cring_room_i     (cring_room),
       .record_addr_i    (record_addr),
@@ -316,10 +322,8 @@ module ckd_cmd
 `ifndef SYNTHESIS
   fatal_stops_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fatal && !(desc_req_valid_o && !desc_req_ready_i) |=> !$rose(
-      desc_req_valid_o
-  ))
-  else $error("ckd_cmd: descriptor fetch issued while fatal");
+    fatal_now && (!desc_req_valid_o || desc_req_ready_i) |=> !desc_req_valid_o)
+  else $error("ckd_cmd: descriptor fetch issued from the cycle of a fatal error on");
 
   // only the ring index of the record is checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -347,6 +351,13 @@ module ckd_cmd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (gather_valid_o || pilot_cmd_valid_o) && !abort_valid |-> !head_abort)
   else $error("ckd_cmd: command for a job aborted in the queue");
+
+  pulses_clocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !dma_clocked_q |-> !(dma_status_i.job_done || dma_status_i.read_error ||
+                         dma_status_i.write_error || dma_status_i.record_done ||
+                         dma_status_i.record_error))
+  else $error("ckd_cmd: status pulse of ckd_dma held by its closed gate");
 
   cmd_never_gated :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clk_en_o[UnitCmd])

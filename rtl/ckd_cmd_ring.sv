@@ -116,11 +116,15 @@ module ckd_cmd_ring
   logic desc_req_valid_q;
   desc_req_t desc_req_q;
   logic ring_empty;
+  pointer_t occupied;
   logic queue_room;
   logic issue;
 
+  // A dropped fetch keeps its place until its beats are back, so the fetch count never passes
+  // the queue depth, however many fetches ckd_dma takes at once.
   assign ring_empty = (dring_prod_i == cons_q);
-  assign queue_room = (used < PointerWidth'(Depth));
+  assign occupied = (fill_q - head_q) + PointerWidth'(outstanding_q);
+  assign queue_room = (occupied < PointerWidth'(Depth));
   assign issue = !discard && !ring_empty && queue_room && (!desc_req_valid_q || desc_req_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -312,6 +316,10 @@ module ckd_cmd_ring
   queue_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) used <= pointer_t'(Depth))
   else $error("ckd_cmd_ring: queue overflow");
+
+  occupancy_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupied <= pointer_t'(Depth))
+  else $error("ckd_cmd_ring: queue and dropped fetches above the queue depth");
 
   fill_inside_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (fill_q - head_q) <= used)

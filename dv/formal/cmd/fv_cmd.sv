@@ -300,7 +300,7 @@ module fv_cmd
   logic expect_miss;
 
   assign owed = owed_q + owed_t'(fetch_new);
-  assign discard = !enable || fatal;
+  assign discard = !enable || fatal || fatal_error;
   assign owed_next = discard ? owed_t'(job_active && !record_written) :
       owed - owed_t'(record_written);
   assign fatal_error = (desc_beat_valid_i && desc_beat_error_i) ||
@@ -397,11 +397,9 @@ module fv_cmd
           ((cring_prod - cring_cons) & cring_mask));
     end
 
-    // ckd_dma: one descriptor fetch at a time, eight beats for each
+    // ckd_dma: eight beats for each fetch taken, with any number of fetches in flight
     if (fetches_q == '0) begin
       beat_needs_fetch : assume (!desc_beat_valid_i);
-    end else begin
-      one_fetch_at_a_time : assume (!desc_req_ready_i);
     end
 
     if (rst_ni && !first_q) begin
@@ -447,6 +445,7 @@ module fv_cmd
 
       // fatal
       no_record_after_fatal : assert (!(record_rise && (fatal_seen_q || fatal)));
+      no_fetch_after_fatal : assert (!(fetch_new && fatal));
 
       // one job at a time, the record after the report
       if (gather_valid || pilot_cmd_valid || flush) begin

@@ -461,6 +461,8 @@ module tb_ckd_cmd;
   logic [63:0] record_address;
   bit record_fails = 0;
   int ready_percent = 70;
+  bit fetch_race = 0;
+  bit error_scheduled = 0;
   // a descriptor fetch of this address is held until the address is cleared
   logic [63:0] hold_address = '1;
   bit hold_seen = 0;
@@ -580,13 +582,19 @@ module tb_ckd_cmd;
         logic [63:0] word;
         word = (reads[0].address >> 5) + 64'(beat_index);
         desc_beat_valid <= 1'b1;
-        desc_beat.data <= memory.exists(word) ? memory[word] : '0;
-        desc_beat.last <= (beat_index == DescBeats - 1);
-        desc_beat.error <= (reads[0].address == desc_error_address) &&
+        desc_beat.data  <= memory.exists(word) ? memory[word] : '0;
+        desc_beat.last  <= (beat_index == DescBeats - 1);
+        error_scheduled = (reads[0].address == desc_error_address) &&
             (beat_index == desc_error_beat);
+        desc_beat.error <= error_scheduled;
       end else if (desc_beat_ready) begin
         desc_beat_valid <= 1'b0;
       end
+      // race mode: a waiting fetch is taken only with no read in flight or with the error beat
+      if (fetch_race) begin
+        desc_req_ready <= (reads.size() == 0) || error_scheduled;
+      end
+      error_scheduled = 0;
 
       // record writes
       if (record_valid && !record_ready) begin
@@ -1583,6 +1591,70 @@ module tb_ckd_cmd;
     check_gates_close();
   endtask
 
+  // a fetch request shown after none was waiting is a new one; none may follow an error beat
+  bit request_waiting = 0;
+  bit error_beat_seen = 0;
+  int unsigned race_reached = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_waiting = 0;
+      error_beat_seen = 0;
+    end else begin
+      if (desc_req_valid && !request_waiting) begin
+        `CHECK(!error_beat_seen, "descriptor fetch issued after a fetch error")
+      end
+      request_waiting = desc_req_valid && !desc_req_ready;
+      if (desc_beat_valid && desc_beat.error && !error_beat_seen) begin
+        error_beat_seen = 1;
+        if (desc_req_valid && desc_req_ready) race_reached++;
+      end
+    end
+  end
+
+  // The error beat comes in the cycle in which ckd_dma takes the waiting fetch, with more
+  // descriptors in the ring, so the ring could issue the next fetch in the error cycle itself.
+  task automatic test_fatal_fetch_race();
+    desc_t desc;
+    logic [31:0] value;
+    $display("-- fetch error in the cycle a waiting fetch is taken");
+    race_reached = 0;
+    for (int beat = 0; beat < DescBeats; beat++) begin
+      reset_block();
+      wait_cycles(2);
+      configure(4, 4);
+      write_reg(RegSlotReady, 0);
+      hold_commit = 1;
+      desc = valid_desc(32'(1300 + 8 * beat), 0, 0, 0, 4, 0);
+      place(desc, 5);
+      submit();
+      wait_cycles(300);
+      `CHECK(job_running, "first job not running")
+      fetch_race = 1;
+      desc_error_address = DringBase + 64'(dring_prod) * 256;
+      desc_error_beat = beat;
+      for (int k = 1; k < 5; k++) begin
+        desc = valid_desc(32'(1300 + 8 * beat + k), 0, 0, 0, 4, 0);
+        place(desc, 5);
+      end
+      submit();
+      wait_cycles(100);
+      `CHECK(error_beat_seen, "no fetch error beat")
+      read_reg(RegStatus, value);
+      `CHECK(value[StatusFatalBit], "FATAL not set")
+      hold_commit = 0;
+      wait_idle();
+      `CHECK(records_seen == 0, "record written after a fatal error")
+      read_expect(RegDringCons, 0);
+      fetch_race = 0;
+      desc_error_address = '1;
+      write_reg(RegCtrl, 0);
+      write_reg(RegStatus, 32'h2);
+      error_beat_seen = 0;
+    end
+    `CHECK(race_reached == DescBeats, $sformatf("race reached in %0d of %0d runs", race_reached,
+                                                DescBeats))
+  endtask
+
   task automatic test_fatal_record();
     desc_t desc;
     logic [31:0] value;
@@ -1700,6 +1772,7 @@ module tb_ckd_cmd;
     test_disable();
     test_disable_in_flight();
     test_fatal_descriptor();
+    test_fatal_fetch_race();
     test_fatal_record();
     test_coefficients();
     test_reset_mid_traffic();
