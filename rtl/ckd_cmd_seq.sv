@@ -256,8 +256,8 @@ module ckd_cmd_seq
   assign issuing = (state_q == SeqRun);
   assign pilot_last = (3'(pilot_index_q) + 3'd1 >= job_view.num_positions);
   // the FIR coefficients are used from the second estimation pass on, so its commands wait
-  // for the copy of the job's bank; data gathers wait for the end of estimation, because
-  // ckd_eq and ckd_llr are clocked from the first data gather that ckd_dma takes
+  // for the copy of the job's bank; data gathers wait for the end of estimation, which opens
+  // the gates of ckd_eq, ckd_tdec and ckd_llr
   assign gather_load = issuing && !gather_done_q && (!gather_valid_q || gather_ready_i) &&
       (coef_ready_i || (gather_pass_q == PassEst1)) &&
       (est_done_q || (gather_pass_q != PassData));
@@ -580,29 +580,22 @@ module ckd_cmd_seq
   assign dmrs_window = (state_q == SeqFlush) || (run_window && (job_view.dfts || pilots_pending));
 
   // phases of the running job, marked from the streams that end them: the last channel
-  // estimate ends estimation, the last segment header ends the solves, and the first data
-  // gather taken by ckd_dma starts detection
+  // estimate ends estimation and the last segment header ends the solves
   logic solve_done_q;
-  logic data_started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      est_done_q     <= 1'b0;
-      solve_done_q   <= 1'b0;
-      data_started_q <= 1'b0;
+      est_done_q   <= 1'b0;
+      solve_done_q <= 1'b0;
     end else if (!run_window) begin
-      est_done_q     <= 1'b0;
-      solve_done_q   <= 1'b0;
-      data_started_q <= 1'b0;
+      est_done_q   <= 1'b0;
+      solve_done_q <= 1'b0;
     end else begin
       if (est_done_i) begin
         est_done_q <= 1'b1;
       end
       if (solve_done_i) begin
         solve_done_q <= 1'b1;
-      end
-      if (gather_valid_o && gather_ready_i && (gather_o.pass == PassData)) begin
-        data_started_q <= 1'b1;
       end
     end
   end
@@ -612,15 +605,13 @@ module ckd_cmd_seq
   logic est_window;
   logic solve_window;
   logic weight_window;
-  logic eq_window;
-  logic llr_window;
+  logic detect_window;
 
   assign flush_window = state_q == SeqFlush;
   assign est_window = flush_window || (run_window && !est_done_q);
   assign solve_window = flush_window || (run_window && !solve_done_q);
   assign weight_window = flush_window || (run_window && est_done_q && !solve_done_q);
-  assign eq_window = flush_window || (run_window && (est_done_q || data_started_q));
-  assign llr_window = flush_window || (run_window && data_started_q);
+  assign detect_window = flush_window || (run_window && est_done_q);
 
   always_comb begin
     clk_en_o = '0;
@@ -632,9 +623,9 @@ module ckd_cmd_seq
     clk_en_o[UnitTint] = solve_window || !unit_idle_i[UnitTint];
     clk_en_o[UnitCov] = solve_window || !unit_idle_i[UnitCov];
     clk_en_o[UnitWgt] = weight_window || !unit_idle_i[UnitWgt];
-    clk_en_o[UnitEq] = eq_window || !unit_idle_i[UnitEq];
-    clk_en_o[UnitTdec] = (job_view.dfts && llr_window) || !unit_idle_i[UnitTdec];
-    clk_en_o[UnitLlr] = llr_window || !unit_idle_i[UnitLlr];
+    clk_en_o[UnitEq] = detect_window || !unit_idle_i[UnitEq];
+    clk_en_o[UnitTdec] = (job_view.dfts && detect_window) || !unit_idle_i[UnitTdec];
+    clk_en_o[UnitLlr] = detect_window || !unit_idle_i[UnitLlr];
   end
 
 `ifndef SYNTHESIS

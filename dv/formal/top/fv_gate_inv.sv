@@ -13,12 +13,10 @@ module fv_gate_inv
   logic run_window;
   logic est_done;
   logic solve_done;
-  logic data_started;
 
   assign run_window = u_cmd.u_seq.run_window;
-  assign est_done = u_cmd.u_seq.est_done_q;
+  assign est_done   = u_cmd.u_seq.est_done_q;
   assign solve_done = u_cmd.u_seq.solve_done_q;
-  assign data_started = u_cmd.u_seq.data_started_q;
 
   // entries held in the ring of the segment fifo
   localparam int unsigned SegmentEntries = 15;
@@ -170,12 +168,11 @@ module fv_gate_inv
       gather_idle_outside : assert (run_window || gather_empty);
       sequence_idle_outside : assert (run_window || u_dma.u_seq.idle_o);
 
-      // detection runs only after the first data gather
-      data_gather_started : assert (!gather_data_held || data_started);
-      eq_after_data : assert (((u_eq.valid_q == '0) && !u_eq.skid_valid) || data_started);
+      // detection runs only after the end of estimation
+      eq_after_est : assert (((u_eq.valid_q == '0) && !u_eq.skid_valid) || est_done);
       eq_empty_outside : assert (run_window || ((u_eq.valid_q == '0) && !u_eq.skid_valid));
-      tdec_after_data : assert (unit_idle_i[UnitTdec] || data_started);
-      llr_after_data : assert (unit_idle_i[UnitLlr] || data_started);
+      tdec_after_est : assert (unit_idle_i[UnitTdec] || est_done);
+      llr_after_est : assert (unit_idle_i[UnitLlr] || est_done);
 
       // solves run between the end of estimation and their last header
       wgt_after_est : assert (unit_idle_i[UnitWgt] || est_done);
