@@ -170,6 +170,31 @@ module ckd_ram_1r1w
   enables_known :
   assert property (@(posedge clk_i) !$isunknown({wr_en_i, rd_en_i}))
   else $error("ckd_ram_1r1w: enable is unknown");
+
+  // on each port, a macro row is enabled exactly in the cycles that access an address inside it
+  if (Words * Width > FlopBits) begin : g_select_check
+    localparam int unsigned CheckDepth = Ram1r1wMacros[ram_macro_choice(
+        Ram1r1wMacros, Words, Width
+    )].depth;
+    localparam int unsigned CheckRows = (Words + CheckDepth - 1) / CheckDepth;
+
+    logic [CheckRows-1:0] write_expected;
+    logic [CheckRows-1:0] read_expected;
+
+    for (genvar row = 0; row < CheckRows; row++) begin : g_row
+      assign write_expected[row] = wr_en_i && ((32'(wr_addr_i) - row * CheckDepth) < CheckDepth);
+      assign read_expected[row]  = rd_en_i && ((32'(rd_addr_i) - row * CheckDepth) < CheckDepth);
+    end
+
+    write_selected_on_access :
+    assert property (@(posedge clk_i) g_macro.wr_select == write_expected)
+    else
+      $error("ckd_ram_1r1w: write rows %b enabled for rows %b", g_macro.wr_select, write_expected);
+
+    read_selected_on_access :
+    assert property (@(posedge clk_i) g_macro.rd_select == read_expected)
+    else $error("ckd_ram_1r1w: read rows %b enabled for rows %b", g_macro.rd_select, read_expected);
+  end
 `endif
 
 endmodule

@@ -210,6 +210,28 @@ module ckd_ram_sp
   access_known :
   assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}))
   else $error("ckd_ram_sp: write enable or address is unknown");
+
+  // A macro row is selected exactly in the cycles that access an address inside it. The write
+  // enable of the macros is shared and acts only with the select.
+  if (Words * Width > FlopBits) begin : g_select_check
+    localparam int unsigned CheckDepth = RamSpMacros[ram_macro_choice(
+        RamSpMacros, Words, Width
+    )].depth;
+    localparam int unsigned CheckRows = (Words + CheckDepth - 1) / CheckDepth;
+
+    logic [CheckRows-1:0] select_expected;
+
+    for (genvar row = 0; row < CheckRows; row++) begin : g_row
+      assign select_expected[row] = req_i && ((32'(addr_i) - row * CheckDepth) < CheckDepth);
+    end
+
+    macro_selected_on_access :
+    assert property (@(posedge clk_i) g_macro.tile_select == select_expected)
+    else
+      $error(
+          "ckd_ram_sp: macro rows %b selected for rows %b", g_macro.tile_select, select_expected
+      );
+  end
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 ROOT      := $(abspath ../../..)
-BUILD     ?= ../../../build/unit_lib
+BUILD     ?= $(ROOT)/build/unit_lib
 OUT       := $(abspath $(BUILD))
 PYTHON    ?= python3
 VERILATOR ?= verilator
@@ -12,6 +12,8 @@ LIB_F     := $(ROOT)/rtl/ckd_pkg.sv -F $(ROOT)/rtl/ckd_lib.f -F $(ROOT)/dv/macro
 LIB_SRC   := $(ROOT)/rtl/ckd_pkg.sv $(addprefix $(ROOT)/rtl/,$(shell cat $(ROOT)/rtl/ckd_lib.f)) \
              $(addprefix $(ROOT)/dv/macros/,$(shell cat $(ROOT)/dv/macros/macros.f))
 BENCHES   := lib
+# the binary that dv/mutants/run.py builds on a mutated copy
+BINARY    := $(OUT)/lib/tb_lib
 
 # tb_clock waits on random non-zero delays only
 SIM_FLAGS  = --binary --assert --x-assign unique --x-initial unique --no-sched-zero-delay -j 2 $(CPP_OPT)
@@ -19,7 +21,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +vectors=$(OUT)/vec
 
 # one binary, so the Verilator runtime is compiled once
 lib_SRC   := tb_finish.sv tb_cmul_case.sv tb_sincos_case.sv tb_cordic_case.sv tb_recip_case.sv \
-             tb_lzc_case.sv tb_arith.sv tb_stream_case.sv tb_stream.sv tb_ram_case.sv tb_ram.sv \
+             tb_lzc_case.sv tb_round_robin_case.sv tb_arith.sv tb_stream_case.sv tb_stream.sv tb_ram_case.sv tb_ram.sv \
              tb_clock.sv tb_lib.sv
 # a quick C++ build, because each run lasts about a second
 CPP_OPT   := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
