@@ -144,18 +144,14 @@ module ckd_dma_lanes
       end
     end
 
-    always_comb begin
-      grant_any   = 1'b0;
-      grant_index = '0;
-      for (int unsigned step = 1; step <= Lanes; step++) begin
-        logic [LaneWidth-1:0] candidate;
-        candidate = last_grant_q + LaneWidth'(step);
-        if (!grant_any && eligible[candidate]) begin
-          grant_any   = 1'b1;
-          grant_index = candidate;
-        end
-      end
-    end
+    ckd_round_robin #(
+        .Count(Lanes)
+    ) u_round_robin (
+        .request_i(eligible),
+        .last_i   (last_grant_q),
+        .valid_o  (grant_any),
+        .index_o  (grant_index)
+    );
   end else begin : g_single
     assign grant_any   = eligible[0];
     assign grant_index = '0;

@@ -140,18 +140,14 @@ module ckd_dma_write
 
   assign aw_free = !aw_valid_q || aw_ready_i;
 
-  always_comb begin
-    stream_any   = 1'b0;
-    stream_index = '0;
-    for (int unsigned step = 1; step <= MaxStreams; step++) begin
-      logic [StreamWidth-1:0] candidate;
-      candidate = last_stream_q + StreamWidth'(step);
-      if (!stream_any && stream_ready[candidate]) begin
-        stream_any   = 1'b1;
-        stream_index = candidate;
-      end
-    end
-  end
+  ckd_round_robin #(
+      .Count(MaxStreams)
+  ) u_round_robin (
+      .request_i(stream_ready),
+      .last_i   (last_stream_q),
+      .valid_o  (stream_any),
+      .index_o  (stream_index)
+  );
 
   // the record goes first; a record whose burst is issued is written even during an abort
   assign record_issue = aw_free && burst_push_ready && response_push_ready && !abort_i &&

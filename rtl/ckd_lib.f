@@ -9,3 +9,4 @@ ckd_cmul.sv
 ckd_sincos.sv
 ckd_cordic.sv
 ckd_recip.sv
+ckd_round_robin.sv

@@ -18,9 +18,9 @@ order: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS ckd_pkg.sv ckd_fifo.sv ckd_ram_1r1w.sv ckd_dma_write.sv fv_dma_write.sv --top fv_dma_write
-order: read_slang -D SYNTHESIS -D FV_ORDER ckd_pkg.sv ckd_fifo.sv ckd_ram_1r1w.sv ckd_dma_write.sv fv_dma_write.sv --top fv_dma_write
-cover: read_slang -D SYNTHESIS -D FV_ORDER ckd_pkg.sv ckd_fifo.sv ckd_ram_1r1w.sv ckd_dma_write.sv fv_dma_write.sv --top fv_dma_write
+prove: read_slang -D SYNTHESIS ckd_pkg.sv ckd_fifo.sv ckd_ram_1r1w.sv ckd_round_robin.sv ckd_dma_write.sv fv_dma_write.sv --top fv_dma_write
+order: read_slang -D SYNTHESIS -D FV_ORDER ckd_pkg.sv ckd_fifo.sv ckd_ram_1r1w.sv ckd_round_robin.sv ckd_dma_write.sv fv_dma_write.sv --top fv_dma_write
+cover: read_slang -D SYNTHESIS -D FV_ORDER ckd_pkg.sv ckd_fifo.sv ckd_ram_1r1w.sv ckd_round_robin.sv ckd_dma_write.sv fv_dma_write.sv --top fv_dma_write
 prep -top fv_dma_write
 flatten
 memory_map
@@ -32,5 +32,6 @@ opt_clean -purge
 ../../../rtl/ckd_pkg.sv
 ../../../rtl/ckd_fifo.sv
 ../../../rtl/ckd_ram_1r1w.sv
+../../../rtl/ckd_round_robin.sv
 ../../../rtl/ckd_dma_write.sv
 fv_dma_write.sv

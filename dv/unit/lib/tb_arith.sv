@@ -1,5 +1,5 @@
 module tb_arith #(
-    parameter int unsigned Cases = 11
+    parameter int unsigned Cases = 13
 ) (
     input  logic                    clk_i,
     output logic        [Cases-1:0] done_o,
@@ -115,6 +115,24 @@ module tb_arith #(
       .clk_i   (clk_i),
       .done_o  (done_o[10]),
       .errors_o(errors_o[10])
+  );
+
+  tb_round_robin_case #(
+      .Count(4),
+      .Name ("round_robin4")
+  ) u_round_robin4 (
+      .clk_i   (clk_i),
+      .done_o  (done_o[11]),
+      .errors_o(errors_o[11])
+  );
+
+  tb_round_robin_case #(
+      .Count(2),
+      .Name ("round_robin2")
+  ) u_round_robin2 (
+      .clk_i   (clk_i),
+      .done_o  (done_o[12]),
+      .errors_o(errors_o[12])
   );
 
 endmodule
