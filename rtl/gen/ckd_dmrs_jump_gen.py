@@ -5,11 +5,12 @@ Matrix k of a table advances a 31-bit m-sequence state by 2^k steps. State bit i
 holds x(n + i), as in the c_init loading of TS 38.211 section 5.2.1.
 """
 
-import argparse
 import pathlib
 import sys
 
 import numpy as np
+
+import ckd_gen_table
 
 GOLD_WIDTH = 31
 JUMP_STAGES = 15
@@ -81,25 +82,5 @@ def render():
     return "\n".join(lines) + "\n"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--output", type=pathlib.Path, default=DEFAULT_OUTPUT)
-    parser.add_argument("--check", action="store_true",
-                        help="fail unless the output file equals the generated text")
-    args = parser.parse_args()
-    text = render()
-    if args.check:
-        if not args.output.is_file():
-            print(f"{args.output}: missing", file=sys.stderr)
-            return 1
-        if args.output.read_text() != text:
-            print(f"{args.output}: not current, run {SCRIPT}", file=sys.stderr)
-            return 1
-        print(f"{args.output}: current")
-        return 0
-    args.output.write_text(text)
-    return 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(ckd_gen_table.main(__doc__, SCRIPT, DEFAULT_OUTPUT, render))

@@ -9,10 +9,11 @@ its entries over all sizes, and those entries are listed per slot so that
 each slot builds only its own part of the table.
 """
 
-import argparse
 import math
 import pathlib
 import sys
+
+import ckd_gen_table
 
 SCRIPT = "rtl/gen/ckd_tdec_twiddle_gen.py"
 DEFAULT_OUTPUT = pathlib.Path(__file__).resolve().parents[1] / "ckd_tdec_twiddle_pkg.sv"
@@ -161,20 +162,5 @@ def render():
     return "\n".join(lines)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--output", type=pathlib.Path, default=DEFAULT_OUTPUT)
-    parser.add_argument("--check", action="store_true", help="fail if the file is stale")
-    args = parser.parse_args()
-    text = render()
-    if args.check:
-        if not args.output.exists() or args.output.read_text() != text:
-            print(f"{args.output} is stale, run {SCRIPT}", file=sys.stderr)
-            return 1
-        return 0
-    args.output.write_text(text)
-    return 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(ckd_gen_table.main(__doc__, SCRIPT, DEFAULT_OUTPUT, render))

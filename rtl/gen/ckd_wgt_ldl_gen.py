@@ -11,9 +11,10 @@ frames) of the solve it works on. The last step of a frame is kept free,
 because a frame may wait there for the next solve.
 """
 
-import argparse
 import pathlib
 import sys
+
+import ckd_gen_table
 
 SCRIPT = "rtl/gen/ckd_wgt_ldl_gen.py"
 DEFAULT_OUTPUT = pathlib.Path(__file__).resolve().parents[1] / "ckd_wgt_ldl_pkg.sv"
@@ -110,20 +111,5 @@ def render():
     return "\n".join(lines)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--output", type=pathlib.Path, default=DEFAULT_OUTPUT)
-    parser.add_argument("--check", action="store_true", help="fail if the file is stale")
-    args = parser.parse_args()
-    text = render()
-    if args.check:
-        if not args.output.exists() or args.output.read_text() != text:
-            print(f"{args.output} is stale, run {SCRIPT}", file=sys.stderr)
-            return 1
-        return 0
-    args.output.write_text(text)
-    return 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(ckd_gen_table.main(__doc__, SCRIPT, DEFAULT_OUTPUT, render))
