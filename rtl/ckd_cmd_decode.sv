@@ -43,6 +43,8 @@ module ckd_cmd_decode
   typedef logic [QmSumWidth-1:0] qm_sum_t;
 
   // PRB counts of the form 2^a 3^b 5^c, built at elaboration
+  // verilator coverage_off
+  // runs only at elaboration, so no simulation reaches these lines
   function automatic logic [2**PrbWidth-1:0] smooth_counts();
     smooth_counts = '0;
     for (int unsigned count = 1; count < 2 ** PrbWidth; count++) begin
@@ -54,6 +56,7 @@ module ckd_cmd_decode
       smooth_counts[count] = (rest == 1);
     end
   endfunction
+  // verilator coverage_on
 
   localparam logic [2**PrbWidth-1:0] SmoothCounts = smooth_counts();
 
@@ -61,6 +64,8 @@ module ckd_cmd_decode
   localparam int unsigned SpanWidth = 5;
   typedef logic [MaxPositions-1:0][2**SpanWidth-1:0][15:0] cfo_scale_table_t;
 
+  // verilator coverage_off
+  // runs only at elaboration, so no simulation reaches these lines
   function automatic cfo_scale_table_t cfo_scales();
     cfo_scales = '0;
     for (int unsigned gaps = 1; gaps < MaxPositions; gaps++) begin
@@ -69,6 +74,7 @@ module ckd_cmd_decode
       end
     end
   endfunction
+  // verilator coverage_on
 
   localparam cfo_scale_table_t CfoScales = cfo_scales();
 

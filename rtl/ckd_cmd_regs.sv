@@ -100,39 +100,43 @@ module ckd_cmd_regs
     KindCoef
   } kind_e;
 
+  // Every branch assigns the kind and the function returns once, because Verilator counts no
+  // line coverage on a branch that ends in a return.
   function automatic kind_e offset_kind(input logic [RegAddrWidth-1:WordLsb] word_address);
     reg_addr_t word_offset;
+    kind_e kind;
     word_offset = {word_address, WordLsb'(0)};
     if (word_offset[RegAddrWidth-1:CoefWindowBits] ==
         RegCoefBase[RegAddrWidth-1:CoefWindowBits]) begin
-      return KindCoef;
+      kind = KindCoef;
+    end else if (word_offset[RegAddrWidth-1:CounterWindowBits] ==
+                 RegCounterBase[RegAddrWidth-1:CounterWindowBits] &&
+                 word_offset[CounterWindowBits-1:WordLsb] < CounterIndexBits'(NumUnits)) begin
+      kind = KindCounter;
+    end else begin
+      case (word_offset)
+        RegId: kind = KindId;
+        RegCtrl: kind = KindCtrl;
+        RegStatus: kind = KindStatus;
+        RegIrqStatus: kind = KindIrqStatus;
+        RegIrqEnable: kind = KindIrqEnable;
+        RegAbort: kind = KindAbort;
+        RegSlotReady: kind = KindSlotReady;
+        RegDringBaseLo: kind = KindDringBaseLo;
+        RegDringBaseHi: kind = KindDringBaseHi;
+        RegDringLog2: kind = KindDringLog2;
+        RegDringProd: kind = KindDringProd;
+        RegDringCons: kind = KindDringCons;
+        RegCringBaseLo: kind = KindCringBaseLo;
+        RegCringBaseHi: kind = KindCringBaseHi;
+        RegCringLog2: kind = KindCringLog2;
+        RegCringProd: kind = KindCringProd;
+        RegCringCons: kind = KindCringCons;
+        RegCounterCtrl: kind = KindCounterCtrl;
+        default: kind = KindNone;
+      endcase
     end
-    if (word_offset[RegAddrWidth-1:CounterWindowBits] ==
-        RegCounterBase[RegAddrWidth-1:CounterWindowBits] &&
-        word_offset[CounterWindowBits-1:WordLsb] < CounterIndexBits'(NumUnits)) begin
-      return KindCounter;
-    end
-    case (word_offset)
-      RegId: return KindId;
-      RegCtrl: return KindCtrl;
-      RegStatus: return KindStatus;
-      RegIrqStatus: return KindIrqStatus;
-      RegIrqEnable: return KindIrqEnable;
-      RegAbort: return KindAbort;
-      RegSlotReady: return KindSlotReady;
-      RegDringBaseLo: return KindDringBaseLo;
-      RegDringBaseHi: return KindDringBaseHi;
-      RegDringLog2: return KindDringLog2;
-      RegDringProd: return KindDringProd;
-      RegDringCons: return KindDringCons;
-      RegCringBaseLo: return KindCringBaseLo;
-      RegCringBaseHi: return KindCringBaseHi;
-      RegCringLog2: return KindCringLog2;
-      RegCringProd: return KindCringProd;
-      RegCringCons: return KindCringCons;
-      RegCounterCtrl: return KindCounterCtrl;
-      default: return KindNone;
-    endcase
+    return kind;
   endfunction
 
   function automatic ring_index_t log2_mask(input logic [Log2Width-1:0] log2);
@@ -255,7 +259,10 @@ module ckd_cmd_regs
         write_ok = ring_config_open;
         KindCoef: write_ok = !coef_refused;
         KindNone, KindId, KindDringCons, KindCringProd, KindCounter: write_ok = 1'b0;
+        // verilator coverage_off
+        // every kind is listed above, and the default is kept for the case lint rule
         default: write_ok = 1'b0;
+        // verilator coverage_on
       endcase
     end
   end
@@ -568,7 +575,10 @@ module ckd_cmd_regs
       end
       KindAbort, KindCounterCtrl: read_data = '0;
       KindNone: read_mapped = 1'b0;
+      // verilator coverage_off
+      // every kind is listed above, and the default is kept for the case lint rule
       default: read_mapped = 1'b0;
+      // verilator coverage_on
     endcase
   end
 
