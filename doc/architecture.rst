@@ -473,6 +473,24 @@ a 1,792-bit register that is the job's ``fir_coef``. The copy takes 112
 cycles. The gather commands of the second estimation pass wait for it, which
 delays only a job whose first pass is shorter.
 
+A disable or a fatal error drops the descriptor fetches in flight. Their beats
+still arrive and are not written, and each dropped fetch keeps a queue entry
+until its last beat is in, so the fetches in flight never exceed the 16
+entries, however many fetches ckd_dma takes at once. The ring and the
+sequencer take a fatal error in the cycle of its error response, so no fetch
+is issued and no record is raised after it.
+
+The status pulses of ckd_dma are registers, and a pulse set at the last edge
+before its clock gate closes stays high while the gate is closed. ckd_cmd
+therefore passes a pulse to its registers only in a cycle that follows a
+clocked edge of ckd_dma. ckd_cmd_seq reads the pulses without that mask. It reads the commit
+and the read and write errors only while a job runs and the record responses
+only while it waits for one, and ckd_dma raises these pulses only in those
+phases, for the bursts, LLRs and record of the running job. The gate of
+ckd_dma is open in each of those phases, so it is clocked in the cycle after
+every such pulse and a closed gate always holds them low. The assertion
+``pulses_clocked`` in ckd_cmd checks this in every simulation.
+
 Memory access unit
 ------------------
 
@@ -483,7 +501,8 @@ in the gather and one lane in the sequence reader. A lane queues spans of
 whole beats, cuts them into bursts that end on 16-beat boundaries, reserves
 room in its read buffer for a whole burst before the burst is issued, and
 offers the head beat from the buffer's output register. The gather's lanes
-take turns round robin. The gather keeps up to 16 segments (a symbol, or one
+take turns round robin, through the ``ckd_round_robin`` leaf that also picks
+the next LLR stream in the write unit. The gather keeps up to 16 segments (a symbol, or one
 chunk of a symbol pair) between its address stage and its output, which
 covers the 64-beat buffers at one RE position per cycle.
 
@@ -747,20 +766,20 @@ Clock gating and power
    * - estimation
      - dma, dmrs, ls, fint, cov, tint
    * - CFO and first segment
-     - tint, cov, wgt, eq
+     - tint, cov, wgt, eq, llr; tdec for DFT-s-OFDM only
    * - detection
      - dma, eq, llr; tdec for DFT-s-OFDM only; wgt, tint and cov until the last segment is solved
 
 A gate opens before any stream into its unit can be valid and closes only when
 the unit reports idle and its phase is over. ckd_cmd marks the phases from the
 streams that end them: the channel transfer that carries ``last_of_est`` ends
-estimation (ckd_dmrs, ckd_ls and ckd_fint close, ckd_wgt and ckd_eq open), the
-segment header with ``last`` ends the solves (ckd_wgt, ckd_tint and ckd_cov
-close), and the first data gather taken by ckd_dma starts detection (ckd_eq,
-ckd_llr and, for DFT-s-OFDM, ckd_tdec open). ckd_cmd offers the data gathers
-only once estimation has ended, because ckd_dma takes gather commands well
-ahead of its reads, and a data gather taken during estimation would open
-ckd_eq and ckd_llr for the whole estimation phase. ckd_dmrs closes once its last pilot
+estimation (ckd_dmrs, ckd_ls and ckd_fint close, and ckd_wgt, ckd_eq, ckd_llr
+and, for DFT-s-OFDM, ckd_tdec open), and the segment header with ``last`` ends
+the solves (ckd_wgt, ckd_tint and ckd_cov close). ckd_cmd offers the data
+gathers only once estimation has ended, so no data reaches ckd_eq, ckd_tdec
+or ckd_llr before their gates open. The first data gather follows the end of
+estimation by a few cycles, because the estimation gathers have all left
+ckd_dma by then. ckd_dmrs closes once its last pilot
 command is taken. Every gate is open in the flush cycle that ends a job and
 while the block is in reset, so each unit clears its state with a running
 clock. An assertion in ``ckd_top``

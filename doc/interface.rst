@@ -632,7 +632,9 @@ sizes, sets ``IRQ_ENABLE``, sets ``CTRL.ENABLE`` and then submits descriptors
 by writing ``DRING_PROD``. While ``ENABLE`` is set and ``FATAL`` is clear, the
 block fetches the descriptor at ``DRING_CONS`` whenever the ring is not empty
 and the 16-entry queue has room, and advances ``DRING_CONS``. Descriptors are
-fetched ahead of the running job.
+fetched ahead of the running job. A fetch that a disable or a fatal error
+drops while it is in flight keeps its queue entry until its last beat has
+returned.
 
 Ring base and size registers can be written only while ``ENABLE`` is clear and
 ``IDLE`` is set; otherwise the write returns SLVERR and has no effect. Writing
@@ -778,9 +780,11 @@ Errors
    * - Record write
      - Fatal, see below
 
-A fatal error sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL``. Fetching stops,
-the running job is drained as for an abort and writes no record, queued
-descriptors are discarded without records, and no further record is written.
+A fatal error sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL``. No new
+descriptor fetch is requested from the cycle of the error response on, and a
+fetch requested before it is still read and its beats are dropped. The running
+job is drained as for an abort and writes no record, queued descriptors are
+discarded without records, and no further record is written.
 ``DRING_CONS`` is set back to the ring index of the oldest descriptor that has
 no record, so firmware knows which jobs to resubmit. ``IDLE`` is set when every
 outstanding transaction has its response. While ``FATAL`` is set, writes of 1

@@ -206,26 +206,17 @@ Weaknesses
   ``case_dfts_double_symbol`` runs such jobs at the top level.
 * Two functional cover bins of ``make coverage`` cannot be hit: an abort in the
   weight solves while ckd_llr is gated, alone and with a read burst in flight.
-  ckd_llr opens when ckd_dma takes the first data gather, at the end of
-  estimation, so the clock enables never show that phase. Aborts during the
+  ckd_llr opens at the end of estimation, together with ckd_wgt, so the clock
+  enables never show that phase. Aborts during the
   solves are made by ``abort_in_flight`` and counted as aborts in detection.
 * ``make coverage`` leaves 20 of the 53 valid DFT-s-OFDM sizes unrun, and
   ckd_lzc toggles about 32 % of its points.
-* A disable or a fatal error frees the queue entries of descriptor fetches
-  still in flight, so ckd_cmd_ring can issue new fetches before the dropped
-  ones return. Its fetch counter stays within QueueDepth, as its
-  ``outstanding_bounded`` assertion requires, only because ckd_dma takes one
-  descriptor fetch at a time. With a ckd_dma that took more, the count could
-  pass QueueDepth and, at twice the depth, wrap, and the beats of a dropped
-  fetch would then be queued as a job and get a record. The ``cmd`` proof
-  found this with ckd_dma free (a wrap in its two-entry queue) and now
-  assumes ckd_dma's rule.
 * After a descriptor fetch error while a job runs, DRING_CONS first points
   one past the running job and moves back to that job's own index only when
   its drain ends, because the ring keeps the running job's entry until then.
   The value is final before STATUS.IDLE is set, which is when firmware reads
-  it. The ``cmd`` proof checks DRING_CONS only while the block is enabled
-  without FATAL, and when it is idle.
+  it. The ``cmd`` proof checks DRING_CONS only while the block is enabled,
+  FATAL is clear and no error response arrives, and when it is idle.
 * With the default ring bases a model case holds at most 255 jobs, because
   the completion ring starts 64 KB above the descriptor ring. The generator
   refuses a case whose rings overlap.

@@ -64,6 +64,11 @@ Modules
      - leading-zero count as a binary tree, ``count_o = Width`` for zero
      - combinational
      - none
+   * - ckd_round_robin
+     - index of the first request after ``last_i``, the request at ``last_i``
+       itself taken last; ``Count`` is 2 or more
+     - combinational
+     - none
 
 The latency of a pipelined operator counts cycles in which ``en_i`` is high.
 When ``en_i`` is low every register holds, including the valid bits of
@@ -131,7 +136,12 @@ that shapes its words so that W and B fill whole macros wastes nothing, for
 example a 273 × 512 array kept as 546 words of 256 bits.
 
 Only the macro row that holds the address is enabled on an access, and no
-macro is enabled on a cycle without an access. The wrapper registers which
+macro is enabled on a cycle without an access. Assertions at the end of both
+wrappers compare the row enables in every cycle with the address range of
+each row (``macro_selected_on_access`` in ckd_ram_sp, and
+``write_selected_on_access`` and ``read_selected_on_access`` in
+ckd_ram_1r1w). The write enable of ckd_ram_sp is shared by its macros and
+acts only with the row enable. The wrapper registers which
 row was read and selects its output. It relies on the macro output changing
 only on a read and holding through writes and idle cycles. The simulation
 models in ``dv/macros`` behave that way, and the fakeregfile model returns

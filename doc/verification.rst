@@ -68,6 +68,17 @@ top-level proof harness in simulation and every mutant.
 Assertions are on in every simulation, including the assertion in
 ``ckd_top`` that a valid stream never meets a gated consumer (DR-1).
 
+The low-power rule that SRAM banks are selected only on access is checked by
+assertions at the end of the RAM wrappers, ``macro_selected_on_access`` in
+ckd_ram_sp and ``write_selected_on_access`` and ``read_selected_on_access``
+in ckd_ram_1r1w. In every cycle they compare the row enables of a macro array
+with the address range of each row, so a row is enabled exactly when its port
+accesses one of its addresses, and an array enables one row per port and
+access. They run in the leaf-library bench, whose RAM cases tile up to nine
+macro rows, and in every unit bench and top-level test that holds a macro
+array. Mutant m65 enables the rows above the addressed one as well and is
+killed by them in the leaf-library bench.
+
 The ckd_cmd_decode bench runs its vectors on two builds: the shipped
 configuration, and one with MaxPrbs 100, whose vectors also break the MaxPrbs
 rule with PRB ranges that lie inside the carrier. The ckd_cmd bench aborts,
@@ -420,16 +431,16 @@ PASS. A proof that times out or stops short of its depth fails.
      - ckd_cmd alone with QueueDepth 2, one antenna, one layer and rings of up
        to four entries; unbounded (abc pdr on the conjunction); queue RAM
        data, the decoder's answer and the end of the coefficient copy cut
-     - PASS in 3 min 8 s, and in 5 min 57 s at a load of about 14 on eight
-       cores; about 70 s of each run build the model
-       (``make -C dv/formal/cmd formal``)
+     - PASS in 13 min 38 s at a load of about 20 on eight cores, with
+       ckd_dma free to take any number of descriptor fetches; about 70 s of
+       the run build the model (``make -C dv/formal/cmd formal``)
    * - ``cmd`` cover
      - the proof's assumptions allow an OK record, an ABORTED record of a
        queued job and of the running job, an abort miss, a full queue and a
        fatal error that ends idle
      - the configuration above, bounded to depth 60 (smtbmc with yices)
-     - PASS, every cover reached by step 46, in 2 min 3 s and 2 min 18 s
-       (``make -C dv/formal/cmd formal``)
+     - PASS, every cover reached by step 46, in 10 min 47 s at a load of
+       about 20 (``make -C dv/formal/cmd formal``)
    * - ``top`` gate
      - no inter-unit stream is valid while its consumer's clock enable is low
        (the 22 streams of ckd_top), each assertion a task of its own
@@ -464,9 +475,9 @@ PASS. A proof that times out or stops short of its depth fails.
      - the gate configuration and harness; unbounded (k-induction to depth
        6, smtbmc with yices); products and memory reads cut except the
        control FIFOs
-     - PASS, 43 s to 60 s after a model build of about 3 minutes, 3 min
-       36 s to 4 min 9 s in all, peak 1.4 GB
-       (``make -C dv/formal/top formal-inv``)
+     - PASS in 2 min 50 s after the model build, 9 min 49 s in all at a
+       load of about 25 on eight cores
+       (``make -C dv/formal/top formal-inv INV_TASKS=gate_inv``)
    * - ``top`` gate_rest
      - the other 7 gate assertions
      - as gate_inv, with all that gate_inv proves assumed; unbounded (abc
@@ -840,16 +851,16 @@ with free data, to CTRL, STATUS, ABORT, SLOT_READY, DRING_LOG2, DRING_PROD,
 CRING_LOG2 and CRING_CONS. It keeps both ring logarithms at 2 or below and
 both ring bases at zero, and it never moves CRING_CONS past CRING_PROD, which
 the interface chapter requires of firmware. ckd_dma takes a descriptor request at any
-time while no fetch of its own is outstanding, returns exactly eight beats for
-it with a free error flag, takes a record at any time and answers it once,
-with or without an error. Every other input (gather and pilot readies, the
+time, with any number of fetches in flight, returns exactly eight beats for
+each in order with a free error flag, takes a record at any time and answers
+it once, with or without an error. Every other input (gather and pilot readies, the
 report stream, the commit, read and write error pulses, the idle and phase
 flags) is free in every cycle.
 
 Ghost state in the harness follows the interface chapter rather than the RTL. It counts the
 descriptors in the block from the oldest without a record, learns of a fetch
 from a new descriptor request, of a record from its write response and of a
-discard from ENABLE and FATAL, and marks the queued jobs that an abort names.
+discard from ENABLE, FATAL and the error responses that set FATAL, and marks the queued jobs that an abort names.
 A job counts as running while the sequencer holds it, from its start to its
 return to idle. The assertions are these.
 
@@ -862,8 +873,8 @@ return to idle. The assertions are these.
    * - Ring order
      - each fetch reads the next ring index after those in the block;
        STATUS.QUEUE equals the ghost count; DRING_CONS is the oldest index
-       without a record plus that count whenever the block is enabled without
-       FATAL, and when it is idle; the count is zero when STATUS.IDLE is set
+       without a record plus that count whenever the block is enabled
+       without FATAL or an error response, and when it is idle; the count is zero when STATUS.IDLE is set
        and when the descriptor ring registers are rewritten; every record is that of the
        oldest job in the block, in ring order
    * - Abort
@@ -874,7 +885,8 @@ return to idle. The assertions are these.
        running job, aborted before its commit, ends ABORTED or BUS_ERROR
    * - Fatal error
      - no record request is raised after a descriptor fetch or record write
-       error response while FATAL stays set
+       error response while FATAL stays set, and no descriptor request is
+       raised while FATAL is set
    * - One job at a time
      - every gather or pilot command and every flush belongs to the oldest job
        in the block while it runs; an OK record follows both the job's report
@@ -897,9 +909,10 @@ read as free values.
 
 Each property that depends on ckd_cmd alone is also a concurrent assertion in
 the RTL and runs in every simulation: ``record_of_head``,
-``record_at_producer``, ``no_record_after_fatal`` and
-``no_command_for_aborted_head`` in ckd_cmd, ``queue_in_ring_order`` in
-ckd_cmd_ring and ``ok_record_after_report`` in ckd_cmd_seq. The completion
+``record_at_producer``, ``no_record_after_fatal``, ``fatal_stops_fetch`` and
+``no_command_for_aborted_head`` in ckd_cmd, ``queue_in_ring_order`` and
+``occupancy_bounded`` in ckd_cmd_ring and ``ok_record_after_report`` in
+ckd_cmd_seq. The completion
 ring property depends on the firmware rule for CRING_CONS and the abort
 outcomes on the ghost marks, so they are checked only by the proof and by the
 directed tests.
@@ -911,6 +924,19 @@ sequencer now takes the error response as well. On a copy of the RTL without
 that change the proof fails on ``no_record_after_fatal`` with a 48-step trace,
 and ``fatal_fetch_race``, which sweeps the error across that cycle at the top
 level, fails on the same assertion in ckd_cmd.
+
+With ckd_dma free to take any number of descriptor fetches, an earlier
+version of the proof found that the ring's fetch count could pass the queue
+depth and wrap, because a disable or a fatal error freed the entries of
+fetches still in flight. The ring now keeps a queue entry for every dropped
+fetch until its beats are back, and the proof runs without a rule on the
+number of fetches in flight. The ring also took FATAL one cycle late, so a
+fetch could be issued in the cycle of the error response. It now takes the
+error response itself, and the ``cmd`` unit bench places the error beat in
+the cycle in which ckd_dma takes a waiting fetch, with more descriptors in
+the ring, for each of the eight beats (``test_fatal_fetch_race`` in
+``dv/unit/cmd``). On a copy of the RTL without that change the bench fails on
+``fatal_stops_fetch``.
 
 Gate invariants
 ~~~~~~~~~~~~~~~
@@ -935,8 +961,8 @@ it the write ports of a kept memory are dropped and its contents become free.
 The job queue RAM of ckd_cmd_ring is cut as well, so the descriptor that
 ckd_cmd_seq loads is free, DFT-s-OFDM jobs included, and the proofs cover the
 sequence path that the harness's own descriptors would never start. The model
-has 39,987 cells and 4,377 flip-flops, and it holds 196 checks: 4
-assumptions of the harness, 22 gate assertions and 170 invariants, 131 of
+has 40,003 cells and 4,376 flip-flops, and it holds 195 checks: 4
+assumptions of the harness, 22 gate assertions and 169 invariants, 131 of
 them from the FIFO and skid checkers.
 
 ``gate_inv.sby`` has two tasks. gate_inv proves 15 gate assertions and every
@@ -961,17 +987,16 @@ neither of them.
      - proven
      - occupancy of every ckd_fifo agrees with its pointers; a data gather
        held by ckd_cmd_seq, by any stage of ckd_dma_gather or by an occupied
-       segment FIFO entry implies est_done_q, and one held by ckd_dma_gather
-       implies data_started_q
+       segment FIFO entry implies est_done_q
    * - eq_llr, eq_tdec
      - proven
      - the pipeline and output skid of ckd_eq hold entries only after
-       data_started_q and never outside the run window; the skid entry of
+       est_done_q and never outside the run window; the skid entry of
        every ckd_skid fills only behind its output entry
    * - tdec_llr, llr
      - proven
      - ckd_tdec and ckd_llr are idle outside the run window and before
-       data_started_q
+       est_done_q
    * - weights
      - proven
      - ckd_wgt is idle outside the run window and before est_done_q
@@ -1613,9 +1638,8 @@ bins, because Verilator ignores ``binsof``.
 The figures are those of the coverage run in a clean-clone ``make test``.
 The functional groups have 208 bins, and 206 are hit. The two bins left are
 the abort in the solves without ckd_llr, alone and with a read burst in
-flight, and they are waived. ckd_cmd offers the first data gather of a job
-only when estimation ends, and ckd_llr opens when ckd_dma takes it, in the
-same phase as ckd_wgt, so the enables never show the solves without ckd_llr.
+flight, and they are waived. ckd_llr opens when estimation ends, together
+with ckd_wgt, so the enables never show the solves without ckd_llr.
 The ``abort_in_flight`` test still aborts during the solves, placed by the
 ckd_wgt counter, and ``abort_cg`` counts those aborts as aborts in detection.
 
