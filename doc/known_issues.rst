@@ -122,10 +122,9 @@ Missed targets
   symbol from RAM per cycle instead of a delay-feedback chain.
 
 * Coverage of lines and branches per unit (``make coverage``). The RTL as a
-  whole reaches 95.1 % of its line points and 95.3 % of its branch points,
-  but ckd_cmd reaches 88.5 % of its lines and ckd_llr 89.6 % of its branches.
-  The misses lie in ckd_cmd_regs and ckd_cmd_decode and in the demapper and
-  report formatter of ckd_llr, and their cause is not established.
+  whole reaches 96.5 % of its line points and 95.4 % of its branch points,
+  but ckd_llr reaches 89.6 % of its branches. The misses lie in the demapper
+  and report formatter of ckd_llr, and their cause is not established.
   doc/verification.rst lists them with the other low figures.
 * ckd_fint is still among the largest units. Synthesized alone (``make
   synth SYNTH_TOPS=ckd_fint``) it holds 241,333 cells and 12,111

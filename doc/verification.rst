@@ -1596,14 +1596,14 @@ bins, because Verilator ignores ``binsof``.
      - 100.0 % (1)
      - no branch
    * - ckd_cmd
-     - 88.5 % (262)
-     - 98.8 % (256)
+     - 99.6 % (255)
+     - 100.0 % (250)
    * - ckd_dma
-     - 100.0 % (184)
-     - 100.0 % (194)
+     - 100.0 % (181)
+     - 100.0 % (192)
    * - ckd_dmrs
-     - 100.0 % (73)
-     - 100.0 % (92)
+     - 100.0 % (78)
+     - 100.0 % (94)
    * - ckd_ls
      - 97.0 % (66)
      - 96.9 % (98)
@@ -1629,13 +1629,14 @@ bins, because Verilator ignores ``binsof``.
      - 98.1 % (105)
      - 89.6 % (144)
    * - leaf library
-     - 94.8 % (307)
-     - 96.0 % (420)
+     - 94.8 % (309)
+     - 96.0 % (422)
    * - all RTL
-     - 95.1 % (2,156)
-     - 95.3 % (2,508)
+     - 96.5 % (2,153)
+     - 95.4 % (2,504)
 
-The figures are those of the coverage run in a clean-clone ``make test``.
+The figures are those of a ``make coverage`` run in a working tree, in which
+all 78 top-level tests passed, and not of a clean-clone ``make test``.
 The functional groups have 208 bins, and 206 are hit. The two bins left are
 the abort in the solves without ckd_llr, alone and with a read burst in
 flight, and they are waived. ckd_llr opens when estimation ends, together
@@ -1648,10 +1649,17 @@ low figures, with what the tests leave out. The RTL is not read by the
 verification, so the points are named by their file, and
 ``build/cov/annotated`` shows them in the source.
 
-* ckd_cmd, 88.5 % of lines. The misses lie in ckd_cmd_regs and
-  ckd_cmd_decode. ``case_large_rings`` (2^15-entry rings above 4 GB, slot
-  numbers near the wrap) did not move them, so they are not in the ring
-  size, base or ``SLOT_READY`` paths. Their cause is not established.
+* ckd_cmd, 99.6 % of lines. It was 88.5 % because Verilator counts no line
+  point on a branch that ends in ``return``. The register offset decoder of
+  ckd_cmd_regs returned from each of its branches, so its 19 case arms and
+  two ``if`` arms read zero, although every register access passes through
+  them. The decoder now assigns its result and returns once. Two table
+  functions of ckd_cmd_decode run only at elaboration and two ``default``
+  arms of ckd_cmd_regs follow a complete list of kinds, so no simulation
+  reaches them. They are excluded with Verilator coverage pragmas, each with
+  its reason in the source. The one line left is the ``default`` arm of the
+  mapping type B table in ckd_cmd_positions (a symbol count of 0 or 15),
+  which no top-level test sends and the ckd_cmd_decode bench reaches.
 * ckd_llr, 89.6 % of branches, with the misses in ckd_llr_demap and
   ckd_llr_report. The demapper's constellation level and gain signals keep
   some bits constant, so the cases do not reach every demapping region at
@@ -1713,8 +1721,7 @@ Results
      - 32 cycles
      - ``make unit-test``, ``dv/unit/wgt``
    * - RTL line and branch coverage of the top-level tests (target 90 %)
-     - 95.1 % and 95.3 %; ckd_cmd 88.5 % of lines and ckd_llr 89.6 % of
-       branches below the target
+     - 96.5 % and 95.4 %; ckd_llr 89.6 % of branches below the target
      - ``make coverage``
    * - Functional cover points of the top-level tests
      - 206 of 208 bins
