@@ -295,9 +295,8 @@ module ckd_ram_sp
   // A macro row is selected exactly in the cycles that access an address inside it. The write
   // enable of the macros is shared and acts only with the select.
   if (Words * Width > FlopBits) begin : g_select_check
-    localparam int unsigned CheckDepth = RamSpMacros[ram_macro_choice(
-        RamSpMacros, Words, Width
-    )].depth;
+    localparam layout_t CheckLayout = macro_layout(Words, Width);
+    localparam int unsigned CheckDepth = RamSpMacros[CheckLayout.main].depth;
     localparam int unsigned CheckRows = (Words + CheckDepth - 1) / CheckDepth;
 
     logic [CheckRows-1:0] select_expected;
