@@ -2,6 +2,7 @@
 """Write the testbench case folders from the JSON case definitions."""
 
 import argparse
+import copy
 import itertools
 import json
 import pathlib
@@ -38,7 +39,7 @@ def make_job(fields, defaults):
     layer_fields = merged.pop("layers", [{}])
     job = descriptor.Job()
     for key, value in merged.items():
-        if key in ("channel", "antenna_offsets", "grid"):
+        if key in ("channel", "antenna_offsets", "grid", "grid_prb", "grid_seed"):
             continue
         if not hasattr(job, key):
             raise KeyError(f"unknown job field {key}")
@@ -108,8 +109,19 @@ def write_sequences(memory, job, seqs, seed):
 def write_grid(memory, job, merged, seed, sequences=None):
     kind = merged.get("grid", "signal")
     cfg = channel.ChannelConfig.from_dict(merged.get("channel", {}))
+    seed = merged.get("grid_seed", seed)
+
+    # grid_prb draws the grid of the same job at that first PRB and the same first CRB, and
+    # moves it to the job's own PRBs, so that jobs at different positions see equal grids
+    source = job
+    if "grid_prb" in merged:
+        source = copy.copy(job)
+        source.prb_start = merged["grid_prb"]
+        source.carrier_start = job.carrier_start + job.prb_start - source.prb_start
+        if source.carrier_start < 0:
+            raise ValueError("grid_prb needs a first CRB of 0 or more")
     if kind == "signal":
-        y, _, _, _ = channel.receive(job, cfg, seed, sequences)
+        y, _, _, _ = channel.receive(source, cfg, seed, sequences)
         gi, gq = channel.quantize(y)
     elif kind == "zero":
         shape = (job.num_antennas, dmrs.SYMBOLS_PER_SLOT, 12 * 273)
@@ -121,14 +133,15 @@ def write_grid(memory, job, merged, seed, sequences=None):
         gi, gq = channel.quantize(y)
     else:
         raise ValueError(f"unknown grid kind {kind}")
-    first = 12 * job.prb_start
+    first = 12 * source.prb_start
     count = 12 * job.prb_count
     for a in range(job.num_antennas):
         for l in range(job.symbol_start, job.symbol_start + job.symbol_count):
             values = np.empty(2 * count, dtype=np.int64)
             values[0::2] = gi[a, l, first:first + count]
             values[1::2] = gq[a, l, first:first + count]
-            memory.write_i16(job.grid_base[a] + l * job.symbol_stride + 4 * first, values)
+            memory.write_i16(job.grid_base[a] + l * job.symbol_stride + 48 * job.prb_start,
+                             values)
 
 
 def expand_sweeps(definition):

@@ -87,3 +87,21 @@ def test_sweeps_expand_to_every_combination():
     assert {(j["double_symbol"], j["symbol_start"], j["symbol_count"]) for j in jobs[1:]} == {
         (d, s, c) for d in (0, 1) for s, c in ((0, 4), (2, 9), (5, 9))}
     assert all(j["mapping_type_b"] == 1 for j in jobs[1:])
+
+
+def test_prb_position_jobs_match(generated):
+    # the three positions carry the same grid and DMRS, so they must give the same output
+    folder = generated / "prb_position_24"
+    _, regions, jobs = _read_config(folder)
+    records = [line.split(None, 2)[2] for line in
+               (folder / "expect_records.txt").read_text().splitlines()]
+    assert jobs == 3 and len(set(records)) == 1
+    beats = {}
+    for line in (folder / "expect_llr.hex").read_text().splitlines():
+        if line.strip():
+            address, mask, data = line.split()
+            beats[int(address, 16)] = (mask, data)
+    images = []
+    for _, _, base, size in sorted(regions):
+        images.append([beats.get(base + offset) for offset in range(0, size, 32)])
+    assert images[0] == images[1] == images[2]
