@@ -51,6 +51,12 @@ module ckd_tb_axi_mem
     logic [1:0] resp;
   } error_rule_t;
 
+  typedef struct {
+    int job;
+    longint unsigned low;
+    longint unsigned high;
+  } window_t;
+
   mem_image image = new();
 
   // knobs, set by the tests
@@ -73,6 +79,13 @@ module ckd_tb_axi_mem
   bit job_may_touch[int];
   longint unsigned cring_base = 0;
   int cring_entries = 0;
+
+  // byte ranges that grid reads may touch; a beat is allowed when it holds a byte of a window
+  // of the running job, or of any job when grid_windows_any_job is set
+  bit check_grid_reads = 0;
+  bit grid_windows_any_job = 0;
+  window_t grid_windows[$];
+  longint unsigned grid_beats_outside = 0;
 
   // statistics for the tests
   longint unsigned last_write_response_cycle = 0;
@@ -174,6 +187,10 @@ module ckd_tb_axi_mem
   endfunction
 
   function automatic void clear_tracking();
+    grid_windows.delete();
+    check_grid_reads = 0;
+    grid_windows_any_job = 0;
+    grid_beats_outside = 0;
     image.written_mask.delete();
     image.written_job.delete();
     regions.delete();
@@ -298,6 +315,38 @@ module ckd_tb_axi_mem
     end
   endfunction
 
+  function automatic void add_grid_window(int job, longint unsigned low, longint unsigned high);
+    window_t window;
+    window.job  = job;
+    window.low  = low;
+    window.high = high;
+    grid_windows.push_back(window);
+  endfunction
+
+  function automatic bit grid_beat_allowed(longint unsigned beat_addr);
+    foreach (grid_windows[w]) begin
+      if ((grid_windows_any_job || grid_windows[w].job == current_job) &&
+          beat_addr < grid_windows[w].high && beat_addr + BeatBytes > grid_windows[w].low)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void check_grid_burst(axi_ax_t ax);
+    longint unsigned first = longint'(ax.addr) >> BeatShift;
+    for (longint unsigned beat = first; beat <= first + longint'(ax.len); beat++) begin
+      if (!grid_beat_allowed(beat << BeatShift)) begin
+        if (grid_beats_outside == 0)
+          fail($sformatf(
+               "grid read beat at %h of job %0d outside its PRB range and symbols",
+               beat << BeatShift,
+               current_job
+               ));
+        grid_beats_outside++;
+      end
+    end
+  endfunction
+
   // request checks
   function automatic void check_burst(string channel, axi_ax_t ax);
     longint unsigned start = longint'(ax.addr);
@@ -373,6 +422,7 @@ module ckd_tb_axi_mem
         txn.resp = match_error(txn.addr, txn.len + 1, 0);
         txn.held = 0;
         if (txn.id == AxiIdWidth'(ReadIdGrid)) begin
+          if (check_grid_reads) check_grid_burst(axi_req_i.ar);
           grid_read_starts.push_back(ar_start_cycle);
           txn.held = grid_beats_requested + longint'(txn.len) + 1 > hold_grid_from;
           grid_beats_requested += longint'(txn.len) + 1;

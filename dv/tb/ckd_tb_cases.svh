@@ -59,7 +59,22 @@ task automatic prepare_case(string folder, output bit ok);
   ok = 1;
 endtask
 
-task automatic start_case();
+// grid bytes of a job's PRB range and symbols, one window per antenna and symbol
+function automatic void add_grid_windows(int job);
+  desc_t desc = case_desc(job);
+  longint unsigned first = 4 * SubcarriersPerPrb * longint'(desc.prb_start);
+  longint unsigned bytes = 4 * SubcarriersPerPrb * longint'(desc.prb_count);
+  int last = int'(desc.symbol_start) + int'(desc.symbol_count);
+  for (int a = 0; a < int'(desc.num_antennas) && a < MaxAntennas; a++) begin
+    for (int l = int'(desc.symbol_start); l < last; l++) begin
+      longint unsigned low = longint'(desc.grid_base[a]) + longint'(l) * longint'(desc.symbol_stride)
+          + first;
+      mem.add_grid_window(job, low, low + bytes);
+    end
+  end
+endfunction
+
+task automatic start_case(bit submit_all = 1);
 
   mem.clear_tracking();
   foreach (active_case.regions[r]) mem.regions.push_back(active_case.regions[r]);
@@ -67,6 +82,11 @@ task automatic start_case();
   foreach (active_case.records[j])
     mem.job_may_touch[j] = active_case.records[j].status == StatusOk ||
         active_case.records[j].status == StatusBusError;
+
+  // jobs overlap in the pipeline, so a case allows the windows of all its jobs
+  foreach (active_case.records[j]) if (mem.job_may_touch[j]) add_grid_windows(j);
+  mem.grid_windows_any_job = 1;
+  mem.check_grid_reads = 1;
   foreach (active_case.coefs[i])
     reg_write(coef_addr(
               active_case.coefs[i].bank, active_case.coefs[i].set, active_case.coefs[i].tap),
@@ -76,7 +96,7 @@ task automatic start_case();
   reg_write(RegSlotReady, 32'(active_case.slot_ready));
   reg_write(RegCounterCtrl, 32'h1);
   enable();
-  submit(active_case.jobs);
+  if (submit_all) submit(active_case.jobs);
 endtask
 
 task automatic check_case_records();
@@ -355,4 +375,99 @@ task automatic test_disable_running();
   reg_expect(RegCringProd, 32'd1, '1, "CRING_PROD after the disable");
   reg_write(RegCtrl, 32'h1);
   finish_case(gated_cycles);
+endtask
+
+// one job at a time, so that each job's cycles and unit counters stand alone
+localparam longint unsigned PositionMargin = 64;
+localparam int IdleWindow = 500;
+
+function automatic void compare_position(string what, int job, longint unsigned own,
+                                         longint unsigned first);
+  if (own > first + PositionMargin || first > own + PositionMargin)
+    fail($sformatf(
+         "%s: %0d in job %0d and %0d in job 0, more than %0d apart",
+         what,
+         own,
+         job,
+         first,
+         PositionMargin
+         ));
+endfunction
+
+task automatic test_prb_position();
+  bit ok;
+  longint unsigned measures[$];
+  logic [31:0] value;
+  localparam int Measures = NumUnits + 2;
+  prepare_case(case_folder, ok);
+  if (!ok) return;
+  if (active_case.jobs < 2) begin
+    fail($sformatf("%s needs two jobs or more", case_folder));
+    return;
+  end
+
+  // fixed latency and no backpressure, so the jobs differ only in what the block reads
+  mem.latency_min   = 8;
+  mem.latency_max   = 8;
+  mem.ready_percent = 100;
+  mem.valid_percent = 100;
+  start_case(0);
+  mem.grid_windows_any_job = 0;
+
+  for (int j = 0; j < active_case.jobs; j++) begin
+    longint unsigned counts[NumUnits];
+    longint unsigned beats = mem.grid_beats_requested;
+    longint unsigned selects;
+    desc_t desc = case_desc(j);
+
+    // no macro is selected while the block is idle
+    wait_idle();
+    wait_cycles(100);
+    selects = sram_selects;
+    wait_cycles(IdleWindow);
+    if (sram_selects != selects)
+      fail($sformatf(
+           "%0d macro selects in %0d idle cycles before job %0d",
+           sram_selects - selects,
+           IdleWindow,
+           j
+           ));
+
+    reg_write(RegCounterCtrl, 32'h1);
+    selects = sram_selects;
+    submit(1);
+    collect_records(j + 1, int'(budget));
+    wait_idle();
+    wait_cycles(100);
+    for (int u = 0; u < NumUnits; u++) begin
+      reg_read(counter_addr(u), value);
+      counts[u] = longint'(value);
+    end
+    measures.push_back(j < records.size() ? longint'(records[j].job_cycles) : 0);
+    measures.push_back(sram_selects - selects);
+    foreach (counts[u]) measures.push_back(counts[u]);
+    note($sformatf(
+         "job %0d at PRB %0d: %0d cycles, %0d grid beats, %0d macro selects, counters %p",
+         j,
+         desc.prb_start,
+         measures[j*Measures],
+         mem.grid_beats_requested - beats,
+         measures[j*Measures+1],
+         counts
+         ));
+  end
+
+  // same work at every position
+  for (int j = 1; j < active_case.jobs; j++) begin
+    compare_position("job cycles", j, measures[j*Measures], measures[0]);
+    compare_position("macro selects", j, measures[j*Measures+1], measures[1]);
+    for (int u = 1; u < NumUnits; u++)
+    compare_position($sformatf("enabled cycles of unit %0d", u), j, measures[j*Measures+2+u],
+                     measures[2+u]);
+  end
+
+  check_case_records();
+  mem.image.check_llr(expected_llr);
+  check_pilots();
+  dump_case();
 endtask

@@ -9,6 +9,8 @@ package ckd_tb_pkg;
   int unsigned error_count = 0;
   int unsigned error_limit = 20;
   longint unsigned cycle = 0;
+  // macro port selects over the whole block, counted by the probes bound to every macro model
+  longint unsigned sram_selects = 0;
 
   // monitors wait for the first reset, like the assertions of the DUT
   bit checks_on = 0;

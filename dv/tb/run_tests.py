@@ -43,6 +43,7 @@ CASE_TESTS = [
     ("abort_in_flight_dfts", "abort_in_flight", "abort_dfts", None, [1, 2]),
     ("seq_read_error", "seq_read_error", "dfts_back_to_back", None, [1]),
     ("llr_write_error", "llr_write_error", "back_to_back", None, [1, 2]),
+    ("prb_position", "prb_position", "prb_position_24", None, [1]),
 ]
 
 # cycle limits per job from the use cases, checked against the record's job_cycles

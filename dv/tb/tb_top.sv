@@ -408,6 +408,7 @@ module tb_top;
         "abort_in_flight": test_abort_in_flight();
         "seq_read_error": test_seq_read_error();
         "llr_write_error": test_llr_write_error();
+        "prb_position": test_prb_position();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
