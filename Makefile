@@ -56,7 +56,7 @@ test: model-deps cases
 
 # one suite item, so the testbench is built once for both
 .PHONY: tb-all
-tb-all: tb-test accuracy-test
+tb-all: tb-test tb-init accuracy-test
 
 FORMAL_DIRS := $(sort $(patsubst %/Makefile,%,$(wildcard dv/formal/*/Makefile)))
 

@@ -180,6 +180,20 @@ function automatic void dump_case();
   $fclose(file);
 endfunction
 
+// every beat of the memory model, for +IMAGE=<file>
+function automatic void dump_image();
+  string path;
+  int file;
+  if (!$value$plusargs("IMAGE=%s", path)) return;
+  file = $fopen(path, "w");
+  if (file == 0) begin
+    fail($sformatf("cannot open %s", path));
+    return;
+  end
+  foreach (mem.image.beats[key]) $fdisplay(file, "%h %h", key * BeatBytes, mem.image.beats[key]);
+  $fclose(file);
+endfunction
+
 task automatic finish_case(output longint unsigned gated_cycles);
 
   collect_records(active_case.jobs, int'(budget));
@@ -189,6 +203,7 @@ task automatic finish_case(output longint unsigned gated_cycles);
   mem.image.check_llr(expected_llr);
   check_pilots();
   dump_case();
+  dump_image();
   check_read_stalls();
 endtask
 

@@ -105,6 +105,16 @@ def run_one(binary, log_dir, name, args, timeout, coverage):
     return False, reason[:160]
 
 
+def initial_value(log):
+    match = re.search(r"initial value ([0-9a-f]+)$", log.read_text(), re.MULTILINE) \
+        if log.exists() else None
+    return match.group(1) if match else None
+
+
+def same_file(first, second):
+    return first.exists() and second.exists() and first.read_bytes() == second.read_bytes()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--bin", type=pathlib.Path, required=True)
@@ -116,6 +126,9 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--coverage", type=pathlib.Path,
                         help="folder for one coverage database per test")
+    parser.add_argument("--init-seeds", type=int, nargs=2, metavar="SEED",
+                        help="run every model case under both seeds of the random initial "
+                             "values and compare the records and memory images")
     options = parser.parse_args()
 
     known = read_known(options.known)
@@ -160,6 +173,24 @@ def main():
         runs = [r for r in runs if re.search(options.only, r[0])]
         broken = [b for b in broken if re.search(options.only, b[0])]
 
+    # the stimulus seed stays, only the seed of the initial values changes
+    pairs = []
+    if options.init_seeds:
+        doubled = []
+        for name, args in runs:
+            if not name.startswith("case_"):
+                continue
+            names = []
+            for init in options.init_seeds:
+                run = f"{name}.init{init}"
+                files = [f"+DUMP={options.logs / (run + '.dump')}",
+                         f"+IMAGE={options.logs / (run + '.image')}"]
+                doubled.append((run, [a for a in args if not a.startswith("+verilator+seed+")]
+                                + [f"+verilator+seed+{init}"] + files))
+                names.append(run)
+            pairs.append((name, names))
+        runs = doubled
+
     if not options.bin.exists():
         sys.exit(f"{options.bin} missing; build it with make tb-build")
 
@@ -184,6 +215,24 @@ def main():
             else:
                 failed += 1
                 print(f"FAIL  {name}: {reason}")
+    for name, (first, second) in pairs:
+        listed = name in known or name.split(".")[0] in known
+        problems = [f"{kind} differs between the initial-value seeds" for kind in ("dump", "image")
+                    if not same_file(options.logs / f"{first}.{kind}",
+                                     options.logs / f"{second}.{kind}")]
+        # both seeds giving one initial value would make the comparison empty
+        values = [initial_value(options.logs / f"{run}.log") for run in (first, second)]
+        if None in values or values[0] == values[1]:
+            problems.append("the seeds gave the same initial value")
+        if not problems:
+            passed += 1
+            print(f"PASS  {name} initial values" + ("  (listed as known failing)" if listed else ""))
+        elif listed:
+            known_failed += 1
+            print(f"KNOWN {name}: {', '.join(problems)}")
+        else:
+            failed += 1
+            print(f"FAIL  {name}: {', '.join(problems)}")
     print(f"{known_failed} known failures")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

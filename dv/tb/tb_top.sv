@@ -90,6 +90,9 @@ module tb_top;
       sample_last_symbol(mem.current_job + pilots.job_offset, dut.pilot);
   end
 
+  // left without an initial value, so that the log shows what the initial-value seed gave it
+  logic [63:0] initial_value;
+
   string test_name = "";
   string case_folder = "";
   string case_folder2 = "";
@@ -372,6 +375,7 @@ module tb_top;
     void'($value$plusargs("MAX_JOB_CYCLES=%d", max_job_cycles));
     void'($urandom(seed));
     note($sformatf("test %s seed %0d case %s", test_name, seed, case_folder));
+    note($sformatf("initial value %h", initial_value));
 
     // the first access of reset_access starts in the first cycle after reset
     if (test_name == "reset_access") test_reset_access();
