@@ -101,7 +101,7 @@ def check_case(folder):
             sinr_float = float(reference[f"sinr_{key}"])
             inside = np.abs(soft) < LLR_LIMIT
             row = {"case": folder.name, "snr": int(reference["snr_db"]), "job": job,
-                   "layer": layer,
+                   "layer": layer, "layers": int(reference[f"layers_{job}"]),
                    "qm": int(reference[f"qm_{key}"]), "raw_ber": raw_ber,
                    "agreement": agreement, "held": held, "sinr_rtl": sinr_rtl,
                    "sinr_float": sinr_float, "inside": int(inside.sum()),
@@ -181,9 +181,14 @@ def main():
     if options.table:
         options.table.write_text("\n".join(ratio_table(rows)) + "\n")
         print("\n".join(ratio_table(rows)))
+    held = [r for r in rows if r["held"]]
+
+    # the criterion must reach four-layer jobs, not only the two-layer ones
+    four = [r for r in held if r["layers"] == 4]
+    if any(r["layers"] == 4 for r in rows) and not four:
+        failures.append(f"no four-layer layer has a raw BER below {100 * BER_LIMIT:.0f} %")
     for message in incomplete + ([] if options.measure else failures):
         print(f"FAIL  {message}")
-    held = [r for r in rows if r["held"]]
     if rows:
         worst = max(abs(r["sinr_rtl"] - r["sinr_float"]) for r in rows)
         print(f"SINR within {worst:.2f} dB of the float model on {len(rows)} layers")
@@ -191,6 +196,7 @@ def main():
         lowest = min(r["agreement"] for r in held)
         print(f"sign agreement at least {100 * lowest:.2f} % on the {len(held)} layers "
               f"with a raw BER below {100 * BER_LIMIT:.0f} %")
+        print(f"{len(four)} of them in four-layer jobs")
     print(f"{len(folders)} cases, {len(incomplete)} incomplete, {len(failures)} failures")
     return 1 if incomplete or (failures and not options.measure) else 0
 

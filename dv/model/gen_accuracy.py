@@ -20,10 +20,12 @@ import receiver  # noqa: E402
 # ci: the definitions as written at their own SNR points
 # full: every 2 dB at 96 PRBs, three channel draws per point
 # ratio: the two-layer channel with every modulation, for the LLR magnitude table
+# the 64QAM four-layer channel has a raw BER floor of 1 to 3 %, so the QPSK and 16QAM
+# definitions give the four-layer points at which the sign agreement is held
+ACCURACY_NAMES = ["two_layers", "four_layers", "four_layers_qpsk", "four_layers_16qam"]
 SWEEPS = {
-    "ci": {"names": ["two_layers", "four_layers"], "snr": [0, 10, 20, 30],
-           "prbs": None, "draws": 1, "qm": [None]},
-    "full": {"names": ["two_layers", "four_layers"], "snr": list(range(0, 31, 2)),
+    "ci": {"names": ACCURACY_NAMES, "snr": None, "prbs": None, "draws": 1, "qm": [None]},
+    "full": {"names": ACCURACY_NAMES, "snr": list(range(0, 31, 2)),
              "prbs": 96, "draws": 3, "qm": [None]},
     "ratio": {"names": ["two_layers"], "snr": [0, 10, 20],
               "prbs": None, "draws": 1, "qm": [2, 4, 6, 8]},
@@ -104,7 +106,7 @@ def main():
     sweep = SWEEPS[args.sweep]
     for name in sweep["names"]:
         definition = json.loads((args.definitions / f"{name}.json").read_text())
-        for snr_db in sweep["snr"]:
+        for snr_db in sweep["snr"] or definition["snr_db"]:
             for draw in range(sweep["draws"]):
                 for qm in sweep["qm"]:
                     case = variant(definition, snr_db, sweep["prbs"], draw, qm)

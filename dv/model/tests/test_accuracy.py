@@ -53,7 +53,8 @@ def _measure(job, y, x, mode):
     return sinr_db, [np.concatenate(s) for s in soft]
 
 
-CASES = [(name, snr) for name in ("two_layers", "four_layers") for snr in (0, 10, 20, 30)]
+NAMES = ["two_layers", "four_layers", "four_layers_qpsk", "four_layers_16qam"]
+CASES = [(name, snr) for name in NAMES for snr in _load(name)["snr_db"]]
 
 
 @pytest.mark.parametrize("name,snr_db", CASES)
@@ -69,6 +70,19 @@ def test_fixed_against_float(name, snr_db):
         if raw_ber < 0.01:
             agree = np.mean((fixed_soft[layer] < 0) == (float_soft[layer] < 0))
             assert agree >= 0.995, (layer, raw_ber, agree)
+
+
+@pytest.mark.parametrize("name", ["four_layers_qpsk", "four_layers_16qam"])
+def test_four_layer_points_below_the_ber_limit(name):
+    # these definitions exist to put four-layer bits under the sign-agreement criterion
+    definition = _load(name)
+    held = 0
+    for snr_db in definition["snr_db"]:
+        job, y, bits, x = _simulate(definition, snr_db)
+        _, soft = _measure(job, y, x, "float")
+        held += sum(np.mean((soft[layer] < 0) != (bits[layer] == 1)) < 0.01
+                    for layer in range(job.num_layers))
+    assert held >= job.num_layers, held
 
 
 @pytest.mark.parametrize("mode", ["float", "fixed"])
