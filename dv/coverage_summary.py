@@ -50,7 +50,8 @@ def main():
     parser.add_argument("--waivers", type=pathlib.Path,
                         help="bins that cannot be hit, one per line with its reason")
     parser.add_argument("--minimum", type=float, default=90.0,
-                        help="least percent of RTL line and branch points hit")
+                        help="least percent of line and branch points hit, in the whole RTL "
+                             "and in each unit")
     options = parser.parse_args()
     if not options.database.exists():
         sys.exit(f"{options.database} missing")
@@ -114,12 +115,16 @@ def main():
                 sys.exit(f"{options.waivers}:{number}: waiver of {name} gives no reason")
             waivers[name] = reason.strip()
     failures = []
-    for kind in ("line", "branch"):
-        hit = code["all"][kind + "_hit"]
-        total = code["all"][kind + "_total"]
-        if not total or 100.0 * hit < options.minimum * total:
-            failures.append(f"RTL {kind} coverage {percent(hit, total).strip()} % "
-                            f"is below {options.minimum:.0f} %")
+    for unit in ["all"] + UNITS + ["leaf"]:
+        name = {"all": "RTL", "leaf": "leaf library"}.get(unit, "ckd_" + unit)
+        for kind in ("line", "branch"):
+            hit = code[unit][kind + "_hit"]
+            total = code[unit][kind + "_total"]
+            if not total:
+                failures.append(f"{name} has no {kind} points")
+            elif 100.0 * hit < options.minimum * total:
+                failures.append(f"{name} {kind} coverage {percent(hit, total).strip()} % "
+                                f"is below {options.minimum:.0f} %")
     failures += [f"bin {name} is not hit and not waived" for name in missed
                  if name not in waivers]
     lines += ["", "Waived bins", ""]
