@@ -126,6 +126,8 @@ Missed targets
   but ckd_cmd reaches 88.5 % of its lines and ckd_llr 89.6 % of its branches.
   The misses lie in ckd_cmd_regs and ckd_cmd_decode and in the demapper and
   report formatter of ckd_llr, and their cause is not established.
+  ``make coverage`` checks every unit against 90 %, so the target fails on
+  these two figures until tests or waivers reach them.
   doc/verification.rst lists them with the other low figures.
 * ckd_fint is still among the largest units. Synthesized alone (``make
   synth SYNTH_TOPS=ckd_fint``) it holds 241,333 cells and 12,111

@@ -97,9 +97,21 @@ burst is issued only with room for all of its data, a case also fails when
 read data waits more than 64 cycles for RREADY (DR-10). A cycle watchdog
 ends a test that makes no progress.
 
-``make tb-test`` runs 78 tests on two jobs. On a shared machine with a load of
-about 13 on eight cores they took 34 s once the testbench was built. The build
-itself took 17 minutes at a load of about 25 (about 6 minutes at a load of 18).
+The memory model also checks the address of every grid read beat. For each
+job of a case the testbench takes one window per used antenna *a* and
+allocation symbol *l* from the descriptor, from
+``grid_base[a] + l * symbol_stride + 48 * prb_start`` over
+``48 * prb_count`` bytes, and a beat passes when it holds at least one byte of
+a window. The interface chapter gives grid reads as whole beats from which the
+4-byte aligned REs are extracted, so the partial beats at either end of a
+window are allowed and no other beat is. Jobs overlap in the pipeline, so a
+model case allows the windows of all its jobs. ``prb_position`` runs one job
+at a time and allows only the running job's windows.
+
+``make tb-test`` runs 81 tests on two jobs. On a shared machine with a load of
+about 28 on eight cores they took 2 min 6 s once the testbench was built (34 s
+for 78 tests at a load of about 13). The build itself took about 20 minutes at
+a load of about 30.
 
 The pilot monitor compares each transfer of the ckd_dmrs pilot stream with the
 model's stream of the same job: symbol, subcarrier, second symbol, and the
@@ -120,6 +132,24 @@ The testbench starts from random initial state. Because a reset synchronizer
 that starts from random state sees no reset edge, the testbench runs a few
 cycles, then asserts reset, and turns its checks and the RTL assertions on two
 cycles into the reset.
+
+Verilator simulates two states, so an assertion on unknown values cannot fire
+in it. ``make tb-init`` therefore runs every model case twice, with random
+initial values (``+verilator+rand+reset+2``) under the seeds 11 and 12
+(``+verilator+seed+<n>``, ``TB_INIT_SEEDS``), on the ``make tb-test`` build,
+whose ``--x-assign unique --x-initial unique`` options let these plusargs set
+every variable that the design leaves uninitialized. The stimulus seed stays
+the same, so the memory model draws the same latencies in both runs. Each run
+is held to the model as in ``make tb-test``, and the records with every LLR
+beat (``+DUMP``) and the whole memory image (``+IMAGE``) of the two runs must
+be byte-identical. The records include ``job_cycles``, so a job whose timing
+depends on an initial value fails too. ``make test`` runs the target in the
+same suite item as ``make tb-test``. It runs all 37 model cases twice, which
+with the 37 comparisons gives 111 results, and took 2 min 36 s on two jobs at
+a load of about 28, beside a coverage build. Its dumps and images take about
+63 MB under ``build/tb/init_logs``. The testbench prints one variable that it
+leaves without an initial value, and a pair whose two runs print the same
+value fails, so a seed that no longer reaches the initial values is seen.
 
 .. list-table:: Directed tests (``make tb-test``)
    :header-rows: 1
@@ -167,6 +197,14 @@ cycles into the reset.
      - every gate closed within 64 cycles of the last write response
    * - ``light_load``
      - enabled unit-cycles of the light job against the full-band job
+   * - ``prb_position``
+     - the three jobs of ``prb_position_24`` one at a time, with a fixed
+       read latency of 8 cycles and no backpressure: job cycles from the
+       record, the enabled cycles of every unit but ckd_cmd from the
+       counters, and the macro selects of the whole block must each agree
+       with the first job within 64; grid reads only inside the running
+       job's windows; no macro selected in 500 idle cycles before each job;
+       LLRs, records and pilots against the model
    * - ``abort_in_flight``
      - use case 5 on ``abort_full_band``. The use case 1 job is aborted once in
        each phase, in an order and at points drawn from the seed: while the
@@ -233,6 +271,16 @@ set the ring bases and sizes and the ``SLOT_READY`` value.
      - back-to-back jobs of different kinds, 1, 2 and 4 antennas
    * - ``lanes_4x4_then_2x1``
      - a 4-antenna 4-layer job followed by a 2-antenna one-layer job (DR-6)
+   * - ``lanes_2x2``
+     - a 4-antenna 4-layer job, then 2 antennas with 2 layers in one CDM
+       group, 1 antenna with 1 layer, and 2 antennas with 2 layers in two
+       groups and two streams, so that lanes close and reopen between jobs
+   * - ``prb_position_24``
+     - one 24-PRB job, four antennas and two 16QAM layers, at PRB 0, 124 and
+       249 of a 273-PRB carrier. N_grid^start is 249, 125 and 0, so the first
+       CRB and therefore the DMRS are the same, and the grid is drawn once
+       and placed at each position (``grid_prb`` and ``grid_seed``), so the
+       model gives the three jobs the same LLRs and reports
    * - ``type2_double_four_layers``
      - type 2 double-symbol DMRS with four layers under time covers
    * - ``zero_grid``, ``saturated_grid``
@@ -290,6 +338,55 @@ set the ring bases and sizes and the ``SLOT_READY`` value.
      - DFT-s-OFDM on four-symbol mapping type B allocations of 2, 3, 16, 27,
        32, 36, 45, 64, 75, 81, 100, 125, 128, 135, 225, 243, 250 and 256 PRBs
 
+Low-power checks
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 47 25
+
+   * - Rule
+     - Checks
+     - Where they run
+   * - Unused antenna and layer lanes hold their multiplier operands
+     - the lane assertions at the end of each unit; the cases
+       ``antennas_1_2_4`` (1, 2 and 4 antennas with one layer),
+       ``lanes_2x2`` (2 antennas with 2 layers, 1 antenna with 1 layer),
+       ``three_layers`` and ``lanes_4x4_then_2x1``, which run them and whose
+       narrow jobs after a 4-antenna 4-layer job must match the model (DR-6)
+     - ``make tb-test``, ``make tb-init``, ``make coverage``
+   * - SRAM banks are selected only on access
+     - ``prb_position``: no macro port selected in 500 idle cycles before
+       each job, and the same macro selects per job at every PRB position
+       within 64
+     - ``make tb-test``
+   * - Unallocated PRBs cost no cycles
+     - ``prb_position``: job cycles and the enabled cycles of every unit at
+       PRB 0, 124 and 249 within 64 of each other, grid reads only inside
+       the running job's PRB range and symbols; the grid-read windows of
+       every model case
+     - ``make tb-test``, ``make tb-init``, ``make coverage``
+   * - Use case 3, gates and enabled unit-cycles
+     - ``gates_idle``: every gate but ckd_cmd's closed within 64 cycles of
+       the last write response; ``light_load``: the light job below 15 % of
+       the use case 1 job's enabled unit-cycles; the assertions in
+       ``ckd_top`` that no valid reaches a gated unit (DR-1)
+     - ``make tb-test``, ``make coverage``
+
+The macro selects are counted by ``dv/tb/ckd_tb_sram_probe.sv``, which binds a
+counter to the chip select of every single-port macro model and to both ports
+of every register-file model, and so sees every macro of the block without
+naming an instance.
+
+``prb_position`` allows 64 cycles between positions, about 1 % of the
+job. The three positions fall differently on 32-byte beats and 4 KB pages, so
+the gather can split their rows into different bursts, although the beat
+count is the same (2,336 grid beats at each position). In ``make tb-test``
+the jobs took 5,830, 5,827 and 5,815 cycles, the unit counters differed by at
+most 15 cycles, and every job made 48,560 macro selects. One cycle per
+unallocated PRB would already put 249 cycles between the lower and the upper
+edge.
+
 Accuracy through the RTL
 ------------------------
 
@@ -297,7 +394,15 @@ The channels of ``dv/tests/cases/accuracy`` run at the top level as model
 cases. ``two_layers`` carries two 16QAM layers in one CDM group and
 ``four_layers`` four 64QAM layers in two groups, both on four antennas with a
 four-tap delay line over 160 ns, timing offsets of up to 500 ns and frequency
-offsets of up to 400 Hz per layer. ``dv/model/gen_accuracy.py`` writes each SNR
+offsets of up to 400 Hz per layer. The four 64QAM layers keep a raw bit error
+rate of 1 % to 3 % in the float model even at 30 dB, so the sign agreement
+limit would hardly reach a four-layer bit. ``four_layers_qpsk`` (10, 20 and
+30 dB) and ``four_layers_16qam`` (20 and 30 dB) carry the same four layers on
+the same channel with QPSK and 16QAM, where the float model's raw bit error
+rate falls below 1 %. ``check_accuracy.py`` fails when no layer of a
+four-layer job has a raw bit error rate below 1 %, and ``make model-test``
+fails when either definition puts fewer than four layers below it.
+``dv/model/gen_accuracy.py`` writes each SNR
 point as a case folder and adds the double-precision model's LLRs, its SINR
 report and the sent bits. The testbench runs the case with ``+DUMP=<file>``,
 which writes the completion records and every LLR beat as the memory model
@@ -321,11 +426,14 @@ cases, and a case fails when they fail.
      - SNR points and channels
      - Size
    * - ``make accuracy-test`` (CI)
-     - 0, 10, 20 and 30 dB, both channels
-     - 24 PRBs, one channel draw, about 15 s
+     - the SNR points of each definition: 0, 10, 20 and 30 dB for
+       ``two_layers`` and ``four_layers``, 10, 20 and 30 dB for
+       ``four_layers_qpsk``, 20 and 30 dB for ``four_layers_16qam``
+     - 24 PRBs, one channel draw, 13 cases, about 11 s
    * - ``make accuracy``
-     - 0 to 30 dB in steps of 2 dB, both channels
-     - 96 PRBs, three channel draws, about 8 minutes
+     - 0 to 30 dB in steps of 2 dB, all four definitions
+     - 96 PRBs, three channel draws, 192 cases, about 15 minutes to write
+       the cases and 12 minutes to run them at a load of about 30
    * - ``make llr-ratio``
      - 0, 10 and 20 dB, the two-layer channel with each of QPSK, 16QAM, 64QAM
        and 256QAM
@@ -1479,10 +1587,16 @@ merged database and writes ``build/cov/summary.txt``. The functional figures
 come from the database because Verilator's ``get_coverage()`` returns zero.
 
 The target is part of ``make test`` and fails if a test fails, if less than
-90 % of the RTL's line points or of its branch points are hit, or if a
-functional bin is not hit and is not listed with its reason in
-``dv/tb/coverage_waivers.txt``. The 90 % applies to the RTL as a whole, and
-the units below it are listed with the other low figures below. Toggle
+90 % of the line points or of the branch points are hit in the RTL as a whole
+or in any one of the groups ckd_cmd, ckd_dma, ckd_dmrs, ckd_ls, ckd_fint,
+ckd_tint, ckd_cov, ckd_wgt, ckd_eq, ckd_tdec, ckd_llr and the leaf library,
+if a group has no line or branch point at all, or if a functional bin is not
+hit and is not listed with its reason in ``dv/tb/coverage_waivers.txt``. A
+unit's group holds every file named after it (``ckd_wgt_ldl.sv`` belongs to
+ckd_wgt), and the leaf library holds the other ``ckd_`` files under ``rtl``
+except ``ckd_top.sv``. ckd_top is printed in the table and counted in the
+whole, but has no check of its own, because it holds one line point and
+no branch point. ``build/cov/summary.txt`` gives the table per group. Toggle
 coverage is reported when asked for and is not checked.
 
 Line and toggle coverage count the RTL under ``rtl`` only.
@@ -1572,13 +1686,13 @@ bins, because Verilator ignores ``binsof``.
      - no branch
    * - ckd_cmd
      - 88.5 % (262)
-     - 98.8 % (256)
+     - 99.2 % (256)
    * - ckd_dma
-     - 100.0 % (184)
-     - 100.0 % (194)
+     - 100.0 % (185)
+     - 100.0 % (196)
    * - ckd_dmrs
-     - 100.0 % (73)
-     - 100.0 % (92)
+     - 100.0 % (78)
+     - 100.0 % (94)
    * - ckd_ls
      - 97.0 % (66)
      - 96.9 % (98)
@@ -1607,10 +1721,11 @@ bins, because Verilator ignores ``binsof``.
      - 94.8 % (307)
      - 96.0 % (420)
    * - all RTL
-     - 95.1 % (2,156)
-     - 95.3 % (2,508)
+     - 95.1 % (2,162)
+     - 95.3 % (2,512)
 
-The figures are those of the coverage run in a clean-clone ``make test``.
+The figures are those of a ``make coverage`` run on the tests of this
+chapter, which took 24 minutes with its build at a load of about 30.
 The functional groups have 208 bins, and 206 are hit. The two bins left are
 the abort in the solves without ckd_llr, alone and with a read burst in
 flight, and they are waived. ckd_cmd offers the first data gather of a job
@@ -1619,8 +1734,10 @@ same phase as ckd_wgt, so the enables never show the solves without ckd_llr.
 The ``abort_in_flight`` test still aborts during the solves, placed by the
 ckd_wgt counter, and ``abort_cg`` counts those aborts as aborts in detection.
 
-The whole RTL meets the 90 % of lines and branches. Units below it, and other
-low figures, with what the tests leave out. The RTL is not read by the
+The whole RTL meets the 90 % of lines and branches, but ckd_cmd and ckd_llr
+do not, so ``make coverage`` fails on its per-unit check until tests or
+waivers reach them. Units below 90 %, and other low figures, with what the
+tests leave out. The RTL is not read by the
 verification, so the points are named by their file, and
 ``build/cov/annotated`` shows them in the source.
 
@@ -1672,25 +1789,25 @@ Results
      - 0.06 dB worst
      - ``make model-test``
    * - RTL SINR report against the float model (limit 0.5 dB)
-     - 0.08 dB worst of 24 layers
+     - 0.13 dB worst of 44 layers
      - ``make accuracy-test``
    * - RTL SINR report against the float model (limit 0.5 dB)
-     - 0.10 dB worst of 288 layers
+     - 0.10 dB worst of 672 layers
      - ``make accuracy``
    * - RTL LLR sign agreement with the float model where the raw BER is below
        1 % (limit 99.5 %)
-     - 99.96 % lowest of 5 layers
+     - 99.95 % lowest of 21 layers, 16 of them in four-layer jobs
      - ``make accuracy-test``
    * - RTL LLR sign agreement with the float model where the raw BER is below
        1 % (limit 99.5 %)
-     - 99.93 % lowest of 73 layers
+     - 99.91 % lowest of 237 layers, 177 of them in four-layer jobs
      - ``make accuracy``
    * - ckd_wgt initiation interval (limit 32 cycles)
      - 32 cycles
      - ``make unit-test``, ``dv/unit/wgt``
    * - RTL line and branch coverage of the top-level tests (target 90 %)
      - 95.1 % and 95.3 %; ckd_cmd 88.5 % of lines and ckd_llr 89.6 % of
-       branches below the target
+       branches below the target, so the target fails
      - ``make coverage``
    * - Functional cover points of the top-level tests
      - 206 of 208 bins
@@ -1702,6 +1819,6 @@ Not yet run or written
 ``make coverage`` measures the top-level tests only, and the unit benches
 are not in its figures. The top-level proofs
 are undecided apart from 5 of the 22 gate assertions (see Formal proofs). The accuracy sweeps use only the two channels of
-``dv/tests/cases/accuracy``. The four-layer channel keeps a raw bit error rate
-of 1 % to 3 % on most layers even at 30 dB, so the sign agreement limit applies
-to only 13 of its 192 layers in ``make accuracy``.
+``dv/tests/cases/accuracy``. The four-layer 64QAM points keep a raw bit error
+rate of 1 % to 3 % on most layers even at 30 dB, so the four-layer bits under
+the sign agreement limit come mostly from the QPSK and 16QAM points.
