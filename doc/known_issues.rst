@@ -231,3 +231,16 @@ Weaknesses
 * With the default ring bases a model case holds at most 255 jobs, because
   the completion ring starts 64 KB above the descriptor ring. The generator
   refuses a case whose rings overlap.
+* The grid-read check of a model case allows the windows of every job of the
+  case, because jobs overlap in the pipeline and the memory model cannot tell
+  which job a read belongs to. A job that read the rows of another job of the
+  same case would pass it. Only ``prb_position``, which runs one job at a
+  time, holds each read to the running job's own PRB range and symbols.
+* The testbench sees the rule that SRAM banks are selected only on access
+  from outside the RAM wrappers. It counts macro selects, checks that none
+  happens while the block is idle and that a job makes the same number at
+  every PRB position, but it cannot tell a select whose data is used from one
+  whose data is dropped.
+* ``prb_position`` holds the positions to 64 cycles with a fixed read latency
+  and no backpressure only. Under the random latency of the other tests the
+  position cost is not measured.

@@ -226,7 +226,8 @@ def main():
             problems.append("the seeds gave the same initial value")
         if not problems:
             passed += 1
-            print(f"PASS  {name} initial values" + ("  (listed as known failing)" if listed else ""))
+            print(f"PASS  {name} initial values"
+                  + ("  (listed as known failing)" if listed else ""))
         elif listed:
             known_failed += 1
             print(f"KNOWN {name}: {', '.join(problems)}")
