@@ -1753,16 +1753,53 @@ verification, so the points are named by their file, and
   ckd_tdec_bfly and the twiddle package. The cases run 33 of the 53 valid
   DFT-s-OFDM sizes, so some butterfly arms and twiddle rows may belong to
   sizes not run.
-* Toggle coverage (``COV_TOGGLE=1``) was last measured before the size work
-  of ckd_eq, ckd_llr, ckd_fint and ckd_tint was merged: 93.7 % of the RTL's
-  toggle points, and 78.8 % of the leaf library's, of which ckd_lzc alone
-  left 11,349 of its 16,618 points unhit because the values it normalizes
-  span a narrow range of leading-zero counts.
 
-In the clean-clone ``make test`` the coverage item, build included, ran
-beside the other suite items. With toggle coverage, ``make coverage`` took
-about 14 minutes to run and 19 minutes to build on a machine with a load of
-about 25 on eight cores, and its 75 databases took 2.6 GB.
+Toggle coverage was measured once on the present RTL with ``make coverage
+COV_TOGGLE=1``. Its build took 21 minutes, its 81 tests 18 minutes and the
+merge of their databases (4.1 GB) 11 minutes, 48 minutes in all at a load of
+about 30 on eight cores. Its line and branch figures are those of the table
+above, and its per-unit check failed on the same two units. Of the 100,080
+toggle points that ckd_dmrs leaves unhit, 99,980 lie in the nets
+``g_table[].g_stage[]`` of ckd_dmrs_jump (``x1_once``, ``x1_twice``,
+``x2_once`` and ``x2_twice``), which by their names hold the stage tables
+that the ``stage_tables_double`` assertion checks. In
+the leaf library ckd_lzc leaves 11,327 of its 16,618 points unhit, because
+the values it normalizes span a narrow range of leading-zero counts.
+
+.. list-table:: Toggle coverage of the RTL (``make coverage COV_TOGGLE=1``, points in parentheses)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Unit
+     - Toggle
+   * - ckd_top
+     - 96.4 % (3,052)
+   * - ckd_cmd
+     - 94.9 % (10,932)
+   * - ckd_dma
+     - 98.6 % (21,140)
+   * - ckd_dmrs
+     - 15.7 % (118,654)
+   * - ckd_ls
+     - 99.9 % (15,064)
+   * - ckd_fint
+     - 99.7 % (21,892)
+   * - ckd_tint
+     - 98.8 % (8,510)
+   * - ckd_cov
+     - 99.6 % (17,568)
+   * - ckd_wgt
+     - 99.2 % (39,568)
+   * - ckd_eq
+     - 99.5 % (8,908)
+   * - ckd_tdec
+     - 95.5 % (49,076)
+   * - ckd_llr
+     - 96.8 % (7,732)
+   * - leaf library
+     - 77.4 % (59,244)
+   * - all RTL
+     - 69.2 % (381,340)
 
 Results
 -------
@@ -1780,6 +1817,10 @@ Results
    * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
      - 8.1 %
      - ``make tb-test``, ``light_load``
+   * - 24-PRB job at PRB 0, 124 and 249 of a 273-PRB carrier (margin 64
+       cycles between positions)
+     - 5,830, 5,827 and 5,815 cycles; unit counters within 15 cycles
+     - ``make tb-test``, ``prb_position``
    * - Use case 5, the job after an abort with bursts in flight against the
        same job run alone after reset
      - identical LLR image and record, no write outside the LLR regions and
