@@ -136,6 +136,8 @@ Missed targets
   whole reaches 96.5 % of its line points and 95.4 % of its branch points,
   but ckd_llr reaches 89.6 % of its branches. The misses lie in the demapper
   and report formatter of ckd_llr, and their cause is not established.
+  ``make coverage`` checks every unit against 90 %, so the target fails on
+  this figure until tests or waivers reach it.
   doc/verification.rst lists them with the other low figures.
 * ckd_fint is still among the largest units. Synthesized alone (``make
   synth SYNTH_TOPS=ckd_fint``) with its stage modules kept, it held 278,731
@@ -278,3 +280,16 @@ Weaknesses
 * With the default ring bases a model case holds at most 255 jobs, because
   the completion ring starts 64 KB above the descriptor ring. The generator
   refuses a case whose rings overlap.
+* The grid-read check of a model case allows the windows of every job of the
+  case, because jobs overlap in the pipeline and the memory model cannot tell
+  which job a read belongs to. A job that read the rows of another job of the
+  same case would pass it. Only ``prb_position``, which runs one job at a
+  time, holds each read to the running job's own PRB range and symbols.
+* The testbench sees the rule that SRAM banks are selected only on access
+  from outside the RAM wrappers. It counts macro selects, checks that none
+  happens while the block is idle and that a job makes the same number at
+  every PRB position, but it cannot tell a select whose data is used from one
+  whose data is dropped.
+* ``prb_position`` holds the positions to 64 cycles with a fixed read latency
+  and no backpressure only. Under the random latency of the other tests the
+  position cost is not measured.
