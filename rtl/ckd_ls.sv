@@ -846,4 +846,52 @@ module ckd_ls
   else $error("ckd_ls: handshake input is unknown");
 `endif
 
+`ifndef SYNTHESIS
+  // gate lemmas, proven on the unit alone
+  ls_quiet_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !ls_valid_o && !resid_valid_o)
+  else $error("ckd_ls: output valid while idle");
+
+  ls_stays_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o && !(grid_valid_i && pilot_valid_i) |=> idle_o)
+  else $error("ckd_ls: left idle without input");
+
+  // last entry of the second estimation pass in and out, and entries taken after it
+  logic est_end_in_q;
+  logic est_late_q;
+  logic est_end_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_end_in_q  <= 1'b0;
+      est_late_q    <= 1'b0;
+      est_end_out_q <= 1'b0;
+    end else if (flush_i) begin
+      est_end_in_q  <= 1'b0;
+      est_late_q    <= 1'b0;
+      est_end_out_q <= 1'b0;
+    end else begin
+      if (grid_valid_i && grid_ready_o && (grid_i.pass == PassEst2) && grid_i.last_of_pass) begin
+        est_end_in_q <= 1'b1;
+      end
+      if (grid_valid_i && grid_ready_o && est_end_in_q) begin
+        est_late_q <= 1'b1;
+      end
+      if (ls_valid_o && ls_ready_i && (ls_o.pass == PassEst2) && ls_o.last_of_pass) begin
+        est_end_out_q <= 1'b1;
+      end
+    end
+  end
+
+  ls_end_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) est_end_out_q |-> est_end_in_q)
+  else $error("ckd_ls: last estimate of the pass out before its grid entry");
+
+  ls_est_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    est_end_out_q && !est_late_q |-> !ls_valid_o && !(|valid_q) && !emit_q)
+  else $error("ckd_ls: estimate after the last one of the pass");
+`endif
+
 endmodule
