@@ -820,4 +820,42 @@ module ckd_fint
   else $error("ckd_fint: handshake input is unknown");
 `endif
 
+`ifndef SYNTHESIS
+  // gate lemmas, proven on the unit alone
+  fint_quiet_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> !slope_valid_o && !resid_est_valid_o && !chan_valid_o)
+  else $error("ckd_fint: output valid while idle");
+
+  fint_stays_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o && !ls_valid_i && !resid_valid_i |=> idle_o)
+  else $error("ckd_fint: left idle without input");
+
+  // last pilot of the second estimation pass in, last channel estimate out
+  logic est_end_in_q;
+  logic est_end_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_end_in_q  <= 1'b0;
+      est_end_out_q <= 1'b0;
+    end else if (flush_i) begin
+      est_end_in_q  <= 1'b0;
+      est_end_out_q <= 1'b0;
+    end else begin
+      if (ls_accept && (ls_i.pass == PassEst2) && ls_i.last_of_pass) begin
+        est_end_in_q <= 1'b1;
+      end
+      if (chan_valid_o && chan_ready_i && chan_o.last_of_est) begin
+        est_end_out_q <= 1'b1;
+      end
+    end
+  end
+
+  fint_end_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) est_end_out_q |-> est_end_in_q)
+  else $error("ckd_fint: last channel estimate before the last pilot");
+`endif
+
 endmodule
