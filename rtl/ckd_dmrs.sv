@@ -510,4 +510,16 @@ module ckd_dmrs
   else $error("%m: pilot command for a data pass");
 `endif
 
+`ifndef SYNTHESIS
+  // gate lemmas, proven on the unit alone
+  dmrs_quiet_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !pilot_valid_o)
+  else $error("ckd_dmrs: pilot valid while idle");
+
+  dmrs_stays_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o && !pilot_cmd_valid_i && !seq_fill_valid_i |=> idle_o)
+  else $error("ckd_dmrs: left idle without input");
+`endif
+
 endmodule

@@ -1,0 +1,82 @@
+// ckd_dmrs alone in the gate configuration, every input free
+module fv_dmrs
+  import ckd_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        flush_i,
+    input job_t        job_i,
+    input logic        pilot_cmd_valid_i,
+    input gather_cmd_t pilot_cmd_i,
+    input logic        seq_fill_valid_i,
+    input seq_fill_t   seq_fill_i,
+    input logic        pilot_ready_i
+);
+
+  localparam cfg_t Cfg = '{
+      NumAntennas: 1,
+      NumLayers: 1,
+      MaxPrbs: 2,
+      AddrWidth: AxiAddrWidth,
+      IdWidth: AxiIdWidth,
+      QueueDepth: 2,
+      MaxReads: 2,
+      MaxWrites: 2
+  };
+
+  logic   pilot_cmd_ready;
+  logic   seq_fill_ready;
+  logic   pilot_valid;
+  pilot_t pilot;
+  logic   idle;
+
+  ckd_dmrs #(
+      .Cfg(Cfg)
+  ) u_dmrs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .job_i            (job_i),
+      .pilot_cmd_valid_i(pilot_cmd_valid_i),
+      .pilot_cmd_ready_o(pilot_cmd_ready),
+      .pilot_cmd_i      (pilot_cmd_i),
+      .seq_fill_valid_i (seq_fill_valid_i),
+      .seq_fill_ready_o (seq_fill_ready),
+      .seq_fill_i       (seq_fill_i),
+      .pilot_valid_o    (pilot_valid),
+      .pilot_ready_i    (pilot_ready_i),
+      .pilot_o          (pilot),
+      .idle_o           (idle)
+  );
+
+  // start in reset
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+    if (first_q) begin
+      start_in_reset : assume (!rst_ni);
+    end
+  end
+
+  fv_dmrs_lemma u_lemma (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .pilot_cmd_valid_i(pilot_cmd_valid_i),
+      .seq_fill_valid_i (seq_fill_valid_i),
+      .pilot_valid_i    (pilot_valid),
+      .idle_i           (idle)
+  );
+
+  // the assumptions admit a pilot and a return to idle after it
+  logic output_seen_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    output_seen_q <= rst_ni && (output_seen_q || (pilot_valid && pilot_ready_i));
+    if (rst_ni) begin
+      pilot_output : cover (pilot_valid && pilot_ready_i);
+      idle_after_output : cover (output_seen_q && idle && !flush_i);
+    end
+  end
+
+endmodule
