@@ -463,4 +463,53 @@ module ckd_dma_gather
   else $error("ckd_dma_gather: gather command changed while stalled");
 `endif
 
+`ifndef SYNTHESIS
+  // gate lemmas, proven on the unit alone
+  gather_quiet_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o && !abort_i |-> !grid_valid_o)
+  else $error("ckd_dma_gather: grid valid while idle");
+
+  gather_stays_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o && (u_lanes.stored_q == '0) && !abort_i && !gather_valid_i && !beat_valid_i |=> idle_o)
+  else $error("ckd_dma_gather: left idle without a command");
+
+  // last command of the second estimation pass in and out, and estimation commands after it
+  logic est_end_in_q;
+  logic est_late_q;
+  logic est_end_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_end_in_q  <= 1'b0;
+      est_late_q    <= 1'b0;
+      est_end_out_q <= 1'b0;
+    end else if (flush_i) begin
+      est_end_in_q  <= 1'b0;
+      est_late_q    <= 1'b0;
+      est_end_out_q <= 1'b0;
+    end else begin
+      if (gather_valid_i && gather_ready_o && (gather_i.pass == PassEst2) &&
+          gather_i.last_of_pass) begin
+        est_end_in_q <= 1'b1;
+      end
+      if (gather_valid_i && gather_ready_o && est_end_in_q && (gather_i.pass != PassData)) begin
+        est_late_q <= 1'b1;
+      end
+      if (grid_valid_o && grid_ready_i && (grid_o.pass == PassEst2) && grid_o.last_of_pass) begin
+        est_end_out_q <= 1'b1;
+      end
+    end
+  end
+
+  gather_end_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) est_end_out_q |-> est_end_in_q)
+  else $error("ckd_dma_gather: last estimation entry out before its command");
+
+  gather_est_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    est_end_out_q && !est_late_q |-> !(grid_valid_o && (grid_o.pass != PassData)))
+  else $error("ckd_dma_gather: estimation entry after the last one");
+`endif
+
 endmodule
