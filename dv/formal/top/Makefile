@@ -9,7 +9,7 @@ gate_PARAMS        := -G Completion=0 -G MaxPrbs=2
 completion_SOURCES :=
 completion_PARAMS  := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G Bound=1100
 
-PROOFS ?= inv gate completion
+PROOFS ?= inv est gate completion
 
 # assertions of fv_gate_check.sv that formal-inv leaves open, one sby task each; the other
 # fifteen (gather desc_req record pilot_cmd seq_fill chan_req chan_rsp cov_req cov_rsp weights
@@ -17,7 +17,7 @@ PROOFS ?= inv gate completion
 GATE_ASSERTIONS ?= grid_est pilot slope ls resid resid_est chan
 GATE_JOBS ?= 2
 
-.PHONY: formal formal-gate formal-completion formal-inv sim clean
+.PHONY: formal formal-gate formal-completion formal-inv formal-est sim clean
 
 # a failing proof does not stop the others
 formal:
@@ -72,7 +72,7 @@ formal-completion: $(BUILD)/completion_cut.il
 	fi
 
 # elaborate once per model; clock gates become enables so that one clock drives the model
-MODELS  := gate completion gate_inv
+MODELS  := gate completion gate_inv gate_est
 HARNESS := $(wildcard *.sv)
 
 $(MODELS:%=$(BUILD)/%.il): $(BUILD)/%.il: $(HARNESS) $(RTL) declock_memory.py Makefile
@@ -125,6 +125,29 @@ formal-inv: $(BUILD)/gate_inv_cut.il
 	@status=0; for task in $(INV_TASKS); do \
 	  start=$$(date +%s); \
 	  sby -f -d $(BUILD)/$$task gate_inv.sby $$task > $(BUILD)/$$task.log 2>&1; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if grep -q "DONE (PASS" $(BUILD)/$$task.log; then \
+	    echo "PASS: top $$task, $${seconds} s"; \
+	  else \
+	    echo "FAIL: top $$task, $${seconds} s (see $(BUILD)/$$task.log)"; \
+	    status=1; \
+	  fi; \
+	done; exit $$status
+
+# the estimation streams, with the unit lemmas assumed and what gate_inv proves assumed
+LEMMAS := ../ls/fv_ls_lemma.sv ../fint/fv_fint_lemma.sv ../dmrs_gate/fv_dmrs_lemma.sv \
+  ../dma_grid/fv_gather_lemma.sv
+gate_est_SOURCES := $(gate_inv_SOURCES) $(LEMMAS) fv_gate_lemmas.sv fv_gate_est.sv \
+  fv_gate_est_bind.sv
+gate_est_PARAMS  := $(gate_PARAMS)
+EST_TASKS ?= est_chain est_cover est_lemmas
+
+$(BUILD)/gate_est.il: $(LEMMAS)
+
+formal-est: $(BUILD)/gate_est_cut.il
+	@status=0; for task in $(EST_TASKS); do \
+	  start=$$(date +%s); \
+	  sby -f -d $(BUILD)/$$task gate_est.sby $$task > $(BUILD)/$$task.log 2>&1; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if grep -q "DONE (PASS" $(BUILD)/$$task.log; then \
 	    echo "PASS: top $$task, $${seconds} s"; \

@@ -1,0 +1,49 @@
+// invariants that tie the unit lemmas of fv_gate_lemmas.sv to the phase flags of ckd_cmd_seq
+module fv_gate_est
+  import ckd_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  logic run_window;
+  logic est_over;
+
+  assign run_window = u_cmd.u_seq.run_window;
+  assign est_over   = run_window && !u_cmd.u_seq.flush_window && u_cmd.u_seq.est_done_q;
+
+  // the last estimation command, offered and taken; a job without data symbols ends with it
+  logic end_offered;
+  logic est_offered;
+  logic estimation_issued;
+
+  assign estimation_issued = (u_cmd.u_seq.gather_pass_q == PassData) || u_cmd.u_seq.gather_done_q;
+
+  assign end_offered = u_cmd.u_seq.gather_valid_q &&
+      (u_cmd.u_seq.gather_q.pass == PassEst2) && u_cmd.u_seq.gather_q.last_of_pass;
+  assign est_offered = u_cmd.u_seq.gather_valid_q && (u_cmd.u_seq.gather_q.pass != PassData);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // the sequencer offers no estimation command after the last one
+      end_command_last : assert (!end_offered || estimation_issued);
+      end_taken_in_run : assert (!u_fv_gather_lemma.end_in_q || run_window);
+      no_command_after_end :
+      assert (!u_fv_gather_lemma.end_in_q || (estimation_issued && !est_offered));
+      no_gather_after_end : assert (!u_fv_gather_lemma.late_q);
+      no_grid_after_end : assert (!u_fv_ls_lemma.late_q);
+
+      // one handshake moves the last entry from one unit to the next
+      end_gather_to_ls : assert (u_fv_ls_lemma.end_in_q == u_fv_gather_lemma.end_out_q);
+      end_ls_to_fint : assert (u_fv_fint_lemma.end_in_q == u_fv_ls_lemma.end_out_q);
+
+      // est_done_q is set by the last channel estimate
+      est_done_after_end : assert (!est_over || u_fv_fint_lemma.end_out_q);
+
+      // the assumptions admit traffic on both streams
+      grid_est_taken : cover (u_dma.grid_est_valid_o && u_dma.grid_est_ready_i);
+      ls_taken : cover (u_ls.ls_valid_o && u_ls.ls_ready_i);
+    end
+  end
+
+endmodule
