@@ -69,7 +69,8 @@ formal:
 
 # the proofs that fit in CI: the proofs of these folders and the top-level gate assertions that
 # the invariants prove; the rest of the top level runs only under make formal
-FORMAL_CI_DIRS := dv/formal/dmrs_jump dv/formal/dma dv/formal/cmd
+FORMAL_CI_DIRS := dv/formal/dmrs_jump dv/formal/dma dv/formal/cmd dv/formal/ls dv/formal/fint \
+  dv/formal/dmrs_gate dv/formal/dma_grid
 
 formal-ci:
 	$(call run_proofs,$(FORMAL_CI_DIRS),$(MAKE) -C dv/formal/top formal-inv INV_TASKS=gate_inv || status=1;)

@@ -29,22 +29,36 @@ Failing tests
    * - Test
      - Failure
    * - ``make formal``, proof ``top`` gate
-     - Seven of the 22 assertions are undecided. Hand-written invariants make
-       15 of them inductive, and k-induction proves those unbounded (``make
-       formal``, target ``formal-inv``, task gate_inv). The seven estimation
-       streams (grid_est, pilot, slope, ls, resid, resid_est and chan) need
-       the invariant that nothing of the estimation passes is left once
-       est_done_q is set, which needs ordering facts for every stage of
-       ckd_ls and ckd_fint and a model that keeps the products they use for
-       control. On them abc pdr with the 15 proven ones assumed ends at its
-       1,800 s limit at frame 36 (task gate_rest), pdr on each alone ends at
-       its 300 s limit at frames 16 to 34, and the bounded task (abc bmc3)
-       reaches frame 80 of the 1,000 that a one-PRB job needs in 1,200 s
-       (target ``formal-gate``). The invariant that the sequence path of
-       ckd_dma is idle outside the run window is not proven either, because
-       the reservations of its buffer lanes have no invariant yet. The gate
-       property holds in every simulation through the concurrent assertions
-       in ``ckd_top``.
+     - Five of the 22 assertions are undecided: pilot, slope, resid,
+       resid_est and chan. gate_inv proves 15 of them by k-induction with
+       hand-written invariants (``make formal``, target ``formal-inv``), and
+       est_chain proves grid_est and ls with the proven lemmas of
+       ckd_dma_gather, ckd_ls and ckd_fint assumed (target ``formal-est``).
+       Its cover task, which would show that these assumptions admit a grid
+       entry taken by ckd_ls, reached no trace up to step 77 and ended at its
+       1,500 s limit in step 78 (smtbmc with yices, 0.18 GB), so the two
+       proofs are not shown to be free of vacuity.
+       Two attempts on the other five with unit lemmas did not decide them.
+       abc pdr on the seven open ones with the idle lemmas of the four units
+       assumed ended at its 1,200 s limit at frame 20 with none proved, at
+       0.33 GB (task est_lemmas). k-induction to depth 6 with invariants on
+       what is left once est_done_q is set failed its induction step on
+       ckd_dmrs and ckd_ls after 2 min 19 s, at 0.26 GB. On each alone, pdr
+       without the lemmas ends at its 300 s limit at frames 19 (pilot), 21
+       (slope), 16 (resid), 23 (resid_est) and 20 (chan) (target
+       ``formal-gate``). Each needs a fact that no lemma states yet. chan
+       needs ckd_fint to emit no channel estimate after the last one, which
+       fails on the unit alone because ckd_fint copies a free job in every
+       cycle, so the lemma needs a constant job as an input assumption that
+       the top level proves. slope needs the slope of the first pass to be
+       taken before the second pass, pilot needs ckd_dmrs and ckd_dma_gather
+       to give the same number of entries per command, and resid and
+       resid_est need the residual paths of ckd_ls and ckd_fint to drain
+       before est_done_q and solve_done_q are set. The invariant that the
+       sequence path of ckd_dma is idle outside the run window is not proven
+       either, because the reservations of its buffer lanes have no
+       invariant yet. The gate property holds in every simulation through
+       the concurrent assertions in ``ckd_top``.
    * - ``make formal``, proof ``top`` completion
      - Not decided: abc bmc3 passes frames 0 to 1,128 of 1,132 at
        once, but the one check that decides the property, at frame 1,129,

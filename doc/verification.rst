@@ -53,7 +53,8 @@ Levels
      - ``make accuracy-test``, ``make accuracy``, ``make llr-ratio``
    * - Formal
      - SymbiYosys: ckd_dmrs jump-ahead against serial stepping; ckd_dma burst
-       accounting and write-once; the ckd_cmd job queue and rings; at the top
+       accounting and write-once; the ckd_cmd job queue and rings; the gate
+       lemmas of ckd_dma_gather, ckd_dmrs, ckd_ls and ckd_fint; at the top
        level, no valid to a gated unit and a small job's completion bound; the
        top-level harness also under Verilator with seeded free inputs
      - ``make formal``, ``make formal-sim``
@@ -430,6 +431,19 @@ PASS. A proof that times out or stops short of its depth fails.
      - the configuration above, bounded to depth 60 (smtbmc with yices)
      - PASS, every cover reached by step 46, in 2 min 3 s and 2 min 18 s
        (``make -C dv/formal/cmd formal``)
+   * - ``ls``, ``fint``, ``dmrs_gate`` and ``dma_grid`` prove
+     - the gate lemmas of ckd_ls, ckd_fint, ckd_dmrs and ckd_dma_gather, as
+       listed under `Unit lemmas`_
+     - each unit alone in the gate configuration with every input free;
+       unbounded (abc pdr on the conjunction, and k-induction to depth 8 with
+       smtbmc and yices for ckd_dma_gather); products and memory reads cut
+       except the flop rings of ckd_fifo
+     - PASS, see `Unit lemmas`_ (``make formal``)
+   * - ``ls``, ``fint``, ``dmrs_gate`` and ``dma_grid`` cover
+     - the assumptions of each lemma proof allow every output handshake of
+       the unit and a return to idle after one
+     - as above, bounded to depth 40 (smtbmc with yices)
+     - PASS, with the prove tasks
    * - ``top`` gate
      - no inter-unit stream is valid while its consumer's clock enable is low
        (the 22 streams of ckd_top), each assertion a task of its own
@@ -441,8 +455,8 @@ PASS. A proof that times out or stops short of its depth fails.
      - FAIL: the seven assertions that gate_inv leaves open end undecided
        at pdr frames 16 to 34 at their limit, and the bounded task stops at
        frame 80 of 1,000 at its limit, 45 minutes in all (``make -C
-       dv/formal/top formal-gate``). With gate_inv below, 15 of the 22 are
-       proved unbounded
+       dv/formal/top formal-gate``). With gate_inv and est_chain below, 17
+       of the 22 are proved unbounded
    * - ``top`` completion
      - the record of a one-PRB job is written within 1,100 cycles of the
        doorbell
@@ -473,6 +487,26 @@ PASS. A proof that times out or stops short of its depth fails.
        pdr)
      - FAIL: undecided at its 1,800 s limit, at pdr frame 36 with none of
        its 8 assertions proved (``make -C dv/formal/top formal-inv``)
+   * - ``top`` est_chain
+     - the gate assertions on grid_est and ls, with the invariants of
+       `Estimation streams`_
+     - as gate_inv, with the unit lemmas and all that gate_inv proves
+       assumed; unbounded (k-induction to depth 6, smtbmc with yices)
+     - PASS in 1 min 13 s, peak 0.17 GB, after a model build of 6 min 25 s
+       (``make -C dv/formal/top formal-est``)
+   * - ``top`` est_cover
+     - the assumptions of est_chain admit a grid entry taken by ckd_ls and an
+       LS estimate taken by ckd_fint
+     - as est_chain, bounded to depth 100 (smtbmc with yices)
+     - FAIL: neither cover reached; no trace up to step 77, then the
+       1,500 s limit in step 78, 0.18 GB (``make -C dv/formal/top
+       formal-est``)
+   * - ``top`` est_lemmas
+     - the seven gate assertions that gate_inv leaves open
+     - as est_chain, without its invariants; unbounded (abc pdr)
+     - FAIL: undecided at its 1,200 s limit, at pdr frame 20 with none of
+       the seven proved, 0.33 GB, in a run with the first two lemmas of each
+       unit only (``make -C dv/formal/top formal-est``)
 
 The top-level proofs run ckd_top as it is built, with its own control path.
 The harness under ``dv/formal/top`` supplies the memory, the register writes
@@ -713,8 +747,9 @@ none of them within its limit. The bounded task reached frame 86 of 1,000 in
 its 1,200 s, with each frame then taking about 145 s and the time still
 growing (frame 80 on the harness with the CRING_CONS writes), so a whole job is far out of reach for BMC on this model. No cover
 trace of a record write was made on the formal model for the same reason. The
-proof therefore fails, and "no valid reaches a gated unit" is proved only for
-the four streams out of ckd_cmd and the sequence fill.
+proof therefore fails, and on this model alone "no valid reaches a gated
+unit" is proved only for the four streams out of ckd_cmd and the sequence
+fill. gate_inv and est_chain below prove 17 of the 22 streams.
 
 Cuts
 ~~~~
@@ -996,9 +1031,12 @@ neither of them.
        run window of a DFT-s-OFDM job; ckd_dma copies the job's mode before
        the first gather command; the descriptor is captured only while it is
        loaded, so the job is constant through its run
-   * - grid_est, pilot, slope, ls, resid, resid_est, chan
+   * - grid_est, ls
+     - proven by est_chain
+     - the unit lemmas and the chain of `Estimation streams`_
+   * - pilot, slope, resid, resid_est, chan
      - undecided
-     - none yet beyond the above (see below)
+     - see `Estimation streams`_
 
 Every unit but ckd_dma is idle outside the run window, and ckd_dma_gather is
 empty there. These invariants are proven too. The one left unproven states
@@ -1014,14 +1052,17 @@ for every stage from ckd_cmd_seq to the channel output of ckd_fint, the fact
 that the last entry of the second estimation pass is the newest in the chain.
 ckd_ls joins the grid and pilot streams and ckd_fint finds a position's first
 pilot through a product, which this model cuts, so these facts also need the
-products kept. They have not been written.
+products kept. `Estimation streams`_ below proves part of this chain unit by
+unit.
 
 ``make test`` runs the proofs that pass in a few minutes (target
-``formal-ci``): the ``dmrs_jump``, ``dma`` and ``cmd`` proofs and the gate_inv
-task of the top-level gate proof. The whole CI already runs past ten minutes
+``formal-ci``): the ``dmrs_jump``, ``dma``, ``cmd``, ``ls``, ``fint``,
+``dmrs_gate`` and ``dma_grid`` proofs and the gate_inv task of the top-level
+gate proof. The whole CI already runs past ten minutes
 without any top-level proof, so ``make formal`` as a whole is not part of it.
-The proofs below run only under ``make formal``, each because it is undecided
-and takes far longer than the rest of CI.
+The proofs below run only under ``make formal``. est_chain passes, but with
+the build of its own model it takes about 8 minutes, twice the time of
+gate_inv. The others are undecided and take far longer than the rest of CI.
 
 .. list-table::
    :header-rows: 1
@@ -1033,12 +1074,212 @@ and takes far longer than the rest of CI.
    * - ``top`` gate_rest
      - about 34 minutes with its model
      - ``make -C dv/formal/top formal-inv``
+   * - ``top`` est_chain and est_lemmas
+     - about 8 minutes with the model for est_chain, and up to 45 minutes
+       more for est_cover and est_lemmas at their limits
+     - ``make -C dv/formal/top formal-est``
    * - ``top`` gate, seven assertions alone and then the bounded task
      - about 45 minutes with its model
      - ``make -C dv/formal/top formal-gate``
    * - ``top`` completion
      - about 10 minutes with its model, ending out of memory
      - ``make -C dv/formal/top formal-completion``
+
+Unit lemmas
+~~~~~~~~~~~
+
+Four proofs under ``dv/formal`` prove gate lemmas on the units that produce
+the estimation streams, each unit alone. A lemma is written once, as a checker
+module with a parameter Assume: the unit proof instantiates it with
+assertions, and ``dv/formal/top/fv_gate_lemmas.sv`` binds the same module into
+ckd_top with assumptions, so the top level assumes exactly the proven
+properties, under the same names. Each checker keeps its own ghost flags,
+cleared by reset and by the unit's flush: the last entry of the second
+estimation pass taken in (end_in_q) and handed on (end_out_q), and any
+estimation input taken after that last one (late_q). The same properties are
+concurrent assertions at the end of the RTL module of each unit, so they run
+in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Lemma
+     - Proof
+     - Property
+   * - ``*_quiet_when_idle``
+     - all four
+     - while the unit's idle_o is set, none of its estimation outputs is
+       valid (for ckd_dma_gather, unless abort_i is set)
+   * - ``*_stays_idle``
+     - all four
+     - an idle cycle in which no input is offered is followed by an idle
+       cycle. The inputs are the grid and pilot pair of ckd_ls, the LS and
+       residual streams of ckd_fint, the pilot commands and sequence fills of
+       ckd_dmrs, and the gather commands and read beats of ckd_dma_gather,
+       whose lane buffers must be empty as well, because its idle_o leaves
+       them out and a beat stored there reaches the lane heads a cycle later
+   * - ``gather_end_follows``, ``ls_end_follows``, ``fint_end_follows``
+     - ``dma_grid``, ``ls``, ``fint``
+     - the last entry of the second estimation pass (for ckd_fint, the channel
+       estimate marked last_of_est) is handed on only after the unit has
+       taken its last input of that pass
+   * - ``gather_est_ends``
+     - ``dma_grid``
+     - once the last grid entry of the second estimation pass has been taken,
+       ckd_dma_gather offers no further estimation entry unless it has taken
+       another estimation command after the last one
+   * - ``ls_est_ends``
+     - ``ls``
+     - once the last LS estimate of the second pass has been taken, ckd_ls
+       holds nothing in its pipeline and offers no further LS estimate unless
+       it has taken another grid entry after the last one
+
+Each proof runs its unit in the gate configuration of the top-level proofs
+(one antenna, one layer, MaxPrbs 2) with every input free in every cycle,
+the job included, and starts in reset. Products and memory reads are cut as
+in the top-level gate model, except the flop rings of ckd_fifo, and the FIFO
+and skid invariants of the top-level proofs are bound in as well and proven
+with the lemma. abc pdr proves the conjunction for ckd_ls, ckd_fint and
+ckd_dmrs. For ckd_dma_gather, helper assertions in ``fv_gather.sv`` state
+that an entry of the last estimation command is the newest estimation entry
+in every stage, the segment FIFO and the output, and k-induction to depth 8
+proves them with the lemma. The cover task of each proof reaches every output
+handshake of the unit and a return to idle after one, so the free inputs
+admit traffic on every stream. Every lemma is assumed at the top under its
+own name by ``fv_gate_lemmas.sv``, whose header names the four proofs that
+discharge them. The argument of `Estimation streams`_ uses
+ls_quiet_when_idle, gather_est_ends, ls_end_follows and fint_end_follows for
+grid_est and ls, and ls_est_ends in addition for ls. The other lemmas, and
+every lemma of ckd_dmrs, are assumed as well but no step of that argument
+uses them. The run times below are those of one ``make formal-ci`` run on a
+shared machine at a load of about 33 on eight cores, with the model build
+given separately.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Proof
+     - prove
+     - cover
+     - Model
+   * - ``ls``
+     - PASS, 3 s
+     - PASS, 5 s
+     - 452 cells, 98 flip-flops, built in 4 s
+   * - ``fint``
+     - PASS, 182 s
+     - PASS, 31 s
+     - 3,252 cells, 364 flip-flops, built in 6 s
+   * - ``dmrs_gate``
+     - PASS, 3 s
+     - PASS, 19 s
+     - 1,872 cells, 76 flip-flops, built in 2 s
+   * - ``dma_grid``
+     - PASS, 33 s
+     - PASS, 21 s
+     - 9,508 cells, 1,102 flip-flops, built in 108 s
+
+An attempt to prove on ckd_fint alone that no channel estimate follows the
+last one failed with a counterexample. ckd_fint copies its job fields in every
+cycle, and with a free job the PRB count can change between the last
+estimate and the columns still in the window, so a later column ends a PRB
+again. The property needs the job to be constant while the unit holds an
+entry, which is an input assumption that the top level would have to prove,
+and it is not part of the lemmas. A pending slope of the first pass is
+likewise not ruled out on the unit alone, because only ckd_ls makes the
+second pass wait for it.
+
+Estimation streams
+~~~~~~~~~~~~~~~~~~
+
+``make -C dv/formal/top formal-est`` builds ``gate_est_cut.il``, the gate_inv
+model with the unit lemmas of ``fv_gate_lemmas.sv`` assumed and the
+invariants of ``fv_gate_est.sv`` added, and runs the three tasks of
+``gate_est.sby``. All three assume everything that gate_inv proves, as
+gate_rest does.
+
+The argument for the seven streams follows the last entry of the second
+estimation pass from ckd_cmd_seq to the channel output of ckd_fint. Once
+est_done_q is set, ckd_fint has handed on the estimate marked last_of_est
+(``est_done_after_end``), so by ``fint_end_follows`` it has taken the last LS
+estimate. That is the handshake in which ckd_ls hands it on
+(``end_ls_to_fint``), so by ``ls_end_follows`` ckd_ls has taken the last grid
+entry, which ckd_dma_gather handed on (``end_gather_to_ls``). ckd_cmd_seq
+offers no estimation command after the last one (``end_command_last``,
+``no_command_after_end``), so ckd_dma_gather takes none late
+(``no_gather_after_end``) and by ``gather_est_ends`` offers no further grid
+entry to ckd_ls. ckd_ls therefore takes none late (``no_grid_after_end``) and
+by ``ls_est_ends`` offers no further LS estimate. Outside the run window both
+units are idle by the invariants of gate_inv and quiet by the lemmas. This
+covers grid_est and ls, and task est_chain proves them with these invariants
+by k-induction. The other five need facts that no lemma states yet: that
+ckd_fint emits no channel estimate after the last one (chan), that the slope
+of the first pass is taken before the second pass starts (slope), that
+ckd_dmrs has no pilot left when ckd_dma_gather has no grid entry left, which
+needs the counts of both units per command (pilot), and that the residual
+paths of ckd_ls and ckd_fint drain before est_done_q and solve_done_q are set
+(resid, resid_est). Task est_lemmas runs abc pdr on all seven with the lemmas
+only.
+
+Assuming the lemmas at the top is sound for the following reasons. Each lemma
+is proven on its unit with every input free, so it holds for every input
+sequence and depends on no assumption that the top level would have to
+discharge. In ckd_top the unit sees its inputs only at the edges of its gated
+clock, and that is one such sequence. The checkers at the top run on the
+ungated clock. In a cycle in which the unit's clock is off, its state does not
+change. The lemmas read that state, the abort input of ckd_dma_gather, whose
+term only weakens them, and ghost flags. The flag of a stays-idle lemma
+records an idle cycle without input: if the unit's clock is off in that
+cycle, the unit is still idle in the next, and if it is on, the unit steps
+with exactly the inputs that the flag has seen. Every other ghost flag moves
+on a handshake of the unit's streams. An output
+handshake happens only while the unit is clocked, because an output is valid
+only while the unit is not idle (or, for ckd_dma_gather, while abort_i is set,
+which is inside the run window). An input handshake seen by the producer while
+the consumer is not clocked is a failure of the gate assertion on that
+stream, which is either proven by gate_inv (gather) or asserted in the same
+task (grid_est, ls). Up to the first cycle in which any of these assertions
+fails, every ghost flag at the top therefore equals the flag in the unit
+proof's view, and every assumed lemma holds, so a trace of the design that
+fails an assertion also satisfies every assumption up to that cycle, and the
+proof would find it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Task
+     - Assumed lemmas
+     - Result
+   * - est_chain
+     - all lemmas of `Unit lemmas`_
+     - proven unbounded: k-induction to depth 6 passed its base case and
+       induction step for grid_est, ls and the eight invariants in 1 min 13 s
+       at 0.17 GB, after a model build of 6 min 25 s (40,296 cells, 4,412
+       flip-flops)
+   * - est_cover
+     - all lemmas of `Unit lemmas`_
+     - not reached: smtbmc checked steps 0 to 77 without a trace and ended
+       at its 1,500 s limit in step 78, at 0.18 GB. Each step then took about
+       50 s. The proof of est_chain therefore stands without a formal
+       witness that its assumptions admit a grid entry for ckd_ls, and the
+       assumptions are not shown to be free of contradiction beyond the six
+       steps of its base case
+   * - est_lemmas
+     - ``*_quiet_when_idle`` and ``*_stays_idle``; the run was made before
+       the ordering lemmas were added
+     - undecided at the 1,200 s limit, abc pdr at frame 20 with none of the
+       seven proved, 20 min in SymbiYosys, 0.33 GB peak, after a model build
+       of 8 min 39 s
+   * - est_inv (earlier version of the task, since replaced by est_chain)
+     - ``*_quiet_when_idle`` and ``*_stays_idle``
+     - FAIL: k-induction to depth 6 on the seven with invariants that state
+       what is empty once est_done_q is set; the base case passed, and
+       induction failed on the claims that ckd_dmrs and ckd_ls are idle then,
+       because nothing tied the setting of est_done_q to the units upstream
+       (2 min 19 s, 0.26 GB)
 
 Harness in simulation
 ~~~~~~~~~~~~~~~~~~~~~
