@@ -103,6 +103,8 @@ module ckd_ls
   prb_t prb2_q;
   logic [RemWidth-1:0] rem2_q;
   logic [RemWidth-1:0] rem_next;
+  logic [RotateSlots-1:0] table_en;
+  logic [RotateSlots-1:0][RotateWidth-1:0] table_phase;
   logic [RotateSlots-1:0][RotateWidth-1:0] ramp_cos;
   logic [RotateSlots-1:0][RotateWidth-1:0] ramp_sin;
   logic [NumAntennas-1:0][2*LsWidth-1:0] seq_ls;
@@ -394,7 +396,8 @@ module ckd_ls
   // pass 1 multiplies by exactly one, which the 17-bit operand can hold, so both
   // passes share the latency
 
-  // Two layers share one rotator per antenna and one sine table. A type 1 layer has a
+  // Two layers share one rotator per antenna, and the slots share one table that reads
+  // an angle per slot. A type 1 layer has a
   // pilot on every other RE and a type 2 layer on two of six, so the second layer's
   // values wait 1 or 2 slots when both layers have the same pilot REs, and then use REs
   // where the first has none. Every rotated value is then held to stage 8, the first
@@ -484,13 +487,8 @@ module ckd_ls
       end
     end
 
-    ckd_sincos u_sincos (
-        .clk_i  (clk_i),
-        .en_i   (advance && slot_en),
-        .phase_i(rotate_phase_q),
-        .cos_o  (ramp_cos[slot]),
-        .sin_o  (ramp_sin[slot])
-    );
+    assign table_en[slot] = advance && slot_en;
+    assign table_phase[slot] = rotate_phase_q;
 
     always_comb begin
       if (unity_q[3]) begin
@@ -616,21 +614,19 @@ module ckd_ls
         end
       end
 
-      ckd_ls_rotate #(
-          .AWidth  (LsWidth),
-          .BWidth  (RampWidth),
-          .OutWidth(LsWidth),
-          .Shift   (RampShift)
+      ckd_cmul #(
+          .AWidth     (LsWidth),
+          .BWidth     (RampWidth),
+          .OutWidth   (LsWidth),
+          .Shift      (RampShift),
+          .OperandSums(1'b1)
       ) u_ramp (
-          .clk_i   (clk_i),
-          .en_i    (advance && lane_on),
-          .a_re_i  (a_re_q),
-          .a_im_i  (a_im_q),
-          .a_sum_i (a_sum_q),
-          .b_re_i  (b_re_q),
-          .b_sum_i (b_sum_q),
-          .b_diff_i(b_diff_q),
-          .p_o     (slot_out[slot][a])
+          .clk_i (clk_i),
+          .en_i  (advance && lane_on),
+          .conj_i(1'b0),
+          .a_i   ({a_sum_q, a_im_q, a_re_q}),
+          .b_i   ({b_diff_q, b_sum_q, b_re_q}),
+          .p_o   (slot_out[slot][a])
       );
 
       always_ff @(posedge clk_i) begin
@@ -674,6 +670,16 @@ module ckd_ls
     else $error("ckd_ls: rotator slot %0d looked up the other layer's ramp", slot);
 `endif
   end
+
+  ckd_sincos #(
+      .Angles(RotateSlots)
+  ) u_sincos (
+      .clk_i  (clk_i),
+      .en_i   (table_en),
+      .phase_i(table_phase),
+      .cos_o  (ramp_cos),
+      .sin_o  (ramp_sin)
+  );
 
   always_ff @(posedge clk_i) begin
     for (int unsigned stage = 4; stage < Stages; stage++) begin

@@ -19,7 +19,6 @@ ckd_dmrs_gold.sv
 ckd_dmrs_jump.sv
 ckd_dmrs_seq.sv
 ckd_dmrs.sv
-ckd_ls_rotate.sv
 ckd_ls_despread.sv
 ckd_ls.sv
 ckd_fint_slope.sv
