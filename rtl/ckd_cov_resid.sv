@@ -26,6 +26,7 @@ module ckd_cov_resid
   localparam int unsigned ResidualWidth = 21;
   localparam int unsigned SumWidth = 17;
   localparam int unsigned PilotShift = 14;
+  localparam logic signed [15:0] QpskUnit = 16'sd16384;
   localparam logic signed [ResidualWidth-1:0] ResidualMax = ResidualWidth'(32767);
   localparam logic signed [ResidualWidth-1:0] ResidualMin = -ResidualWidth'(32768);
 
@@ -48,36 +49,64 @@ module ckd_cov_resid
     return value[15:0];
   endfunction
 
-  // stage 0: pilot terms h conj(p) for p = +-1 +-j, unused lanes hold
-  term_t [NumLayers-1:0][NumAntennas-1:0] term0_q;
+  // stage 0: pilot terms h p for p = +-1 +-j of layers 1 to 3, unused lanes hold
   logic [NumLayers-1:0] present0_q;
+  logic present1_q;
   cplx16_t [NumAntennas-1:0] y0_q;
   cplx16_t [NumAntennas-1:0] estimate0_q;
   logic [NumAntennas-1:0][SumWidth-1:0] estimate_sum0_q;
-  logic signed [15:0] seq_re_q;
-  logic [SumWidth-1:0] seq_sum_q;
-  logic [SumWidth-1:0] seq_diff_q;
+  logic signed [15:0] pilot_re_q;
+  logic [SumWidth-1:0] pilot_sum_q;
+  logic [SumWidth-1:0] pilot_diff_q;
+
+  // layer 0 takes its term from the three products below in both waveforms
+  term_t [NumLayers-1:0][NumAntennas-1:0] term_masked;
 
   for (genvar l = 0; l < NumLayers; l++) begin : g_term
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
-      logic signed [TermWidth-1:0] hr;
-      logic signed [TermWidth-1:0] hi;
-      logic neg_i;
-      logic neg_q;
+      if (l == 0) begin : g_product
+        assign term_masked[l][a] = '0;
+      end else begin : g_sign
+        logic signed [TermWidth-1:0] hr;
+        logic signed [TermWidth-1:0] hi;
+        logic neg_i;
+        logic neg_q;
+        term_t term_q;
 
-      assign hr = TermWidth'(entry_i.h[l][a].i);
-      assign hi = TermWidth'(entry_i.h[l][a].q);
-      assign neg_i = entry_i.re.pilot[l].neg_i;
-      assign neg_q = entry_i.re.pilot[l].neg_q;
+        assign hr = TermWidth'(entry_i.h[l][a].i);
+        assign hi = TermWidth'(entry_i.h[l][a].q);
+        assign neg_i = entry_i.re.pilot[l].neg_i;
+        assign neg_q = entry_i.re.pilot[l].neg_q;
 
-      always_ff @(posedge clk_i) begin
-        if (valid_i[0] && lane_en_i[l][a] && entry_i.re.pilot[l].present && !dfts_i) begin
-          term0_q[l][a].re <= (neg_i ? -hr : hr) - (neg_q ? -hi : hi);
-          term0_q[l][a].im <= (neg_i ? -hi : hi) + (neg_q ? -hr : hr);
+        always_ff @(posedge clk_i) begin
+          if (valid_i[0] && lane_en_i[l][a] && entry_i.re.pilot[l].present && !dfts_i) begin
+            term_q.re <= (neg_i ? -hr : hr) - (neg_q ? -hi : hi);
+            term_q.im <= (neg_i ? -hi : hi) + (neg_q ? -hr : hr);
+          end
         end
+
+        // stage 1 mask, disabled lanes forced to zero
+        assign term_masked[l][a] = (lane_en_i[l][a] && present0_q[l] && !dfts_i) ? term_q : '0;
       end
     end
   end
+
+  // pilot of layer 0, the sequence value or the QPSK pilot as +-2^14 +-j 2^14
+  logic signed [15:0] pilot0_re;
+  logic signed [15:0] pilot0_im;
+  logic take_pilot0;
+
+  always_comb begin
+    if (dfts_i) begin
+      pilot0_re = entry_i.re.seq_value.i;
+      pilot0_im = entry_i.re.seq_value.q;
+    end else begin
+      pilot0_re = entry_i.re.pilot[0].neg_i ? -QpskUnit : QpskUnit;
+      pilot0_im = entry_i.re.pilot[0].neg_q ? -QpskUnit : QpskUnit;
+    end
+  end
+
+  assign take_pilot0 = dfts_i || entry_i.re.pilot[0].present;
 
   always_ff @(posedge clk_i) begin
     if (valid_i[0]) begin
@@ -85,7 +114,7 @@ module ckd_cov_resid
         if (antenna_en_i[a]) begin
           y0_q[a] <= entry_i.re.y[a];
         end
-        if (dfts_i && lane_en_i[0][a]) begin
+        if (take_pilot0 && lane_en_i[0][a]) begin
           estimate0_q[a] <= entry_i.h[0][a];
           estimate_sum0_q[a] <= SumWidth'(entry_i.h[0][a].i) + SumWidth'(entry_i.h[0][a].q);
         end
@@ -93,15 +122,15 @@ module ckd_cov_resid
       for (int unsigned l = 0; l < NumLayers; l++) begin
         present0_q[l] <= entry_i.re.pilot[l].present;
       end
-      if (dfts_i) begin
-        seq_re_q   <= entry_i.re.seq_value.i;
-        seq_sum_q  <= SumWidth'(entry_i.re.seq_value.i) + SumWidth'(entry_i.re.seq_value.q);
-        seq_diff_q <= SumWidth'(entry_i.re.seq_value.q) - SumWidth'(entry_i.re.seq_value.i);
+      if (take_pilot0 && (|lane_en_i[0])) begin
+        pilot_re_q   <= pilot0_re;
+        pilot_sum_q  <= SumWidth'(pilot0_re) + SumWidth'(pilot0_im);
+        pilot_diff_q <= SumWidth'(pilot0_im) - SumWidth'(pilot0_re);
       end
     end
   end
 
-  // sequence pilot of a transform-precoded job, layer 0 only, h s from three products:
+  // layer 0 term h s from three products:
   // re = s_re (h_re + h_im) - h_im (s_re + s_im), im = s_re (h_re + h_im) + h_re (s_im - s_re)
   localparam int unsigned SeqProductWidth = 33;
   localparam int unsigned SeqSumWidth = 34;
@@ -118,10 +147,10 @@ module ckd_cov_resid
     return value[TermWidth-1:0];
   endfunction
 
-  logic [NumAntennas-1:0][2*TermWidth-1:0] seq_term;
+  logic [NumAntennas-1:0][2*TermWidth-1:0] layer0_term;
 
-  for (genvar a = 0; a < NumAntennas; a++) begin : g_seq
-    logic seq_en;
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_layer0
+    logic product_en;
     logic signed [SeqProductWidth-1:0] common_q;
     logic signed [SeqProductWidth-1:0] re_part_q;
     logic signed [SeqProductWidth-1:0] im_part_q;
@@ -132,13 +161,14 @@ module ckd_cov_resid
     logic [TermWidth-1:0] out_re_q;
     logic [TermWidth-1:0] out_im_q;
 
-    assign seq_en = dfts_i && lane_en_i[0][a] && (valid_i[1] || valid_i[2]);
+    assign product_en = lane_en_i[0][a] && ((valid_i[1] && (dfts_i || present0_q[0])) ||
+        (valid_i[2] && (dfts_i || present1_q)));
 
     always_ff @(posedge clk_i) begin
-      if (seq_en) begin
-        common_q  <= SeqProductWidth'(seq_re_q) * SeqProductWidth'($signed(estimate_sum0_q[a]));
-        re_part_q <= SeqProductWidth'(estimate0_q[a].q) * SeqProductWidth'($signed(seq_sum_q));
-        im_part_q <= SeqProductWidth'(estimate0_q[a].i) * SeqProductWidth'($signed(seq_diff_q));
+      if (product_en) begin
+        common_q  <= SeqProductWidth'(pilot_re_q) * SeqProductWidth'($signed(estimate_sum0_q[a]));
+        re_part_q <= SeqProductWidth'(estimate0_q[a].q) * SeqProductWidth'($signed(pilot_sum_q));
+        im_part_q <= SeqProductWidth'(estimate0_q[a].i) * SeqProductWidth'($signed(pilot_diff_q));
       end
     end
 
@@ -148,33 +178,19 @@ module ckd_cov_resid
     assign scaled_im = (sum_im + SeqHalf) >>> PilotShift;
 
     always_ff @(posedge clk_i) begin
-      if (seq_en) begin
+      if (product_en) begin
         out_re_q <= saturate_term(scaled_re);
         out_im_q <= saturate_term(scaled_im);
       end
     end
 
-    assign seq_term[a] = {out_im_q, out_re_q};
+    assign layer0_term[a] = {out_im_q, out_re_q};
   end
 
-  // stage 1: sum over layers, disabled lanes forced to zero
-  term_t [NumLayers-1:0][NumAntennas-1:0] term_masked;
-  total_t [NumAntennas-1:0] total;
-  total_t [NumAntennas-1:0] total1_q;
+  // stage 1: sum over the other layers
+  total_t  [NumAntennas-1:0] total;
+  total_t  [NumAntennas-1:0] total1_q;
   cplx16_t [NumAntennas-1:0] y1_q;
-  logic present1_q;
-
-  always_comb begin
-    for (int unsigned l = 0; l < NumLayers; l++) begin
-      for (int unsigned a = 0; a < NumAntennas; a++) begin
-        if (lane_en_i[l][a] && present0_q[l] && !dfts_i) begin
-          term_masked[l][a] = term0_q[l][a];
-        end else begin
-          term_masked[l][a] = '0;
-        end
-      end
-    end
-  end
 
   always_comb begin
     total = '0;
@@ -198,7 +214,7 @@ module ckd_cov_resid
     end
   end
 
-  // stage 2: the sequence term meets the pilot sums
+  // stage 2: the layer 0 term is formed
   total_t [NumAntennas-1:0] total2_q;
   cplx16_t [NumAntennas-1:0] y2_q;
   logic present2_q;
@@ -219,21 +235,21 @@ module ckd_cov_resid
   cplx16_t [NumAntennas-1:0] residual3_q;
 
   for (genvar a = 0; a < NumAntennas; a++) begin : g_residual
-    logic signed [TermWidth-1:0] seq_re;
-    logic signed [TermWidth-1:0] seq_im;
-    logic signed [ResidualWidth-1:0] subtract_re;
-    logic signed [ResidualWidth-1:0] subtract_im;
+    logic signed [TermWidth-1:0] term0_re;
+    logic signed [TermWidth-1:0] term0_im;
+    logic take_term;
+    logic signed [ResidualWidth-1:0] term_re;
+    logic signed [ResidualWidth-1:0] term_im;
     logic signed [ResidualWidth-1:0] residual_re;
     logic signed [ResidualWidth-1:0] residual_im;
 
-    assign seq_re = $signed(seq_term[a][TermWidth-1:0]);
-    assign seq_im = $signed(seq_term[a][2*TermWidth-1:TermWidth]);
-    assign subtract_re = (dfts_i && lane_en_i[0][a] && present2_q) ? ResidualWidth'(seq_re) :
-        ResidualWidth'(total2_q[a].re);
-    assign subtract_im = (dfts_i && lane_en_i[0][a] && present2_q) ? ResidualWidth'(seq_im) :
-        ResidualWidth'(total2_q[a].im);
-    assign residual_re = ResidualWidth'(y2_q[a].i) - subtract_re;
-    assign residual_im = ResidualWidth'(y2_q[a].q) - subtract_im;
+    assign term0_re = $signed(layer0_term[a][TermWidth-1:0]);
+    assign term0_im = $signed(layer0_term[a][2*TermWidth-1:TermWidth]);
+    assign take_term = lane_en_i[0][a] && present2_q;
+    assign term_re = take_term ? ResidualWidth'(term0_re) : ResidualWidth'(0);
+    assign term_im = take_term ? ResidualWidth'(term0_im) : ResidualWidth'(0);
+    assign residual_re = ResidualWidth'(y2_q[a].i) - ResidualWidth'(total2_q[a].re) - term_re;
+    assign residual_im = ResidualWidth'(y2_q[a].q) - ResidualWidth'(total2_q[a].im) - term_im;
 
     always_ff @(posedge clk_i) begin
       if (valid_i[3] && antenna_en_i[a]) begin
