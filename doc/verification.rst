@@ -1465,6 +1465,47 @@ on every jump the tests make.
      - the record is written within the bound
      - none, because the bound depends on the latency of the memory
 
+Low-power rules in simulation
+-----------------------------
+
+The rule that unused antenna and layer lanes hold their multiplier operands
+is checked by concurrent assertions, on in every unit bench and top-level
+test. Each compares the operand and product registers of a lane with their
+values one cycle earlier, in every cycle in which the job has left the lane
+unused. ckd_ls takes the lane from the job's enables registered one cycle
+earlier as well, because its own enables are registered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Registers that hold while the lane is unused
+   * - ckd_dmrs_cinit ``g_held``
+     - the N_ID operand, the product and the high c_init sums of a disabled
+       layer
+   * - ckd_dmrs_gold ``g_held``
+     - the x2 generator state of a disabled layer
+   * - ckd_ls ``g_slope_held``
+     - the timing slope of a disabled layer
+   * - ckd_ls ``g_held``
+     - the ramp phase and rotator operands of a slot whose layers are
+       unused, and the operands and products of each unused antenna rotator
+   * - ckd_cov_resid ``g_held``
+     - the residual pipeline of a disabled antenna, the layer 0 product
+       operands and products of a disabled lane, and the pilot terms of the
+       other disabled lanes
+   * - ckd_cov ``g_held``, ``g_pair_held``
+     - the squares of a disabled antenna and the pair products that include one
+   * - ckd_llr ``g_held``
+     - the input registers and the demapper's multiplier operands and
+       products of a disabled layer
+
+Mutant rows m55 (ckd_ls), m56 (ckd_cov_resid) and m57 (ckd_llr) each enable
+one operand register of an unused lane, and the unit benches, which run jobs
+with fewer layers and antennas than the maximum, kill them through these
+assertions.
+
 Coverage
 --------
 

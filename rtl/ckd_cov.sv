@@ -672,6 +672,46 @@ module ckd_cov
     else $error("ckd_cov: disabled antenna value %0d contributes", v);
   end
 
+  // products of unused antennas, compared with their values one cycle earlier
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_held
+    logic [2*SquareWidth+ProductWidth-1:0] square_state;
+    logic [2*SquareWidth+ProductWidth-1:0] square_past_q;
+    logic held_q;
+
+    assign square_state = {square_re_q[a], square_im_q[a], diagonal6_q[a]};
+
+    always_ff @(posedge clk_i) begin
+      square_past_q <= square_state;
+      held_q <= rst_ni && !antenna_en_q[a];
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> square_state == square_past_q)
+    else $error("%m: square of a disabled antenna moved");
+  end
+
+  for (genvar i = 0; i < Pairs; i++) begin : g_pair_held
+    logic [3*PairProductWidth+2*ProductWidth-1:0] pair_state;
+    logic [3*PairProductWidth+2*ProductWidth-1:0] pair_past_q;
+    logic held_q;
+
+    assign pair_state = {
+      g_pair[i].common_q,
+      g_pair[i].re_part_q,
+      g_pair[i].im_part_q,
+      g_pair[i].out_re_q,
+      g_pair[i].out_im_q
+    };
+
+    always_ff @(posedge clk_i) begin
+      pair_past_q <= pair_state;
+      held_q <= rst_ni && !((32'(PairSecond[i]) < NumAntennas) &&
+          antenna_en_q[PairFirst[i]] && antenna_en_q[PairSecond[i]]);
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> pair_state == pair_past_q)
+    else $error("%m: pair product of a disabled antenna moved");
+  end
+
   valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {resid_est_valid_i, cov_req_valid_i, cov_rsp_ready_i}

@@ -285,6 +285,86 @@ module ckd_cov_resid
   assign diff_o = diff4_q;
 
 `ifndef SYNTHESIS
+  // operands of unused lanes, compared with their values one cycle earlier
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_held
+    typedef struct packed {
+      cplx16_t y0;
+      total_t total1;
+      cplx16_t y1;
+      total_t total2;
+      cplx16_t y2;
+      cplx16_t residual3;
+      cplx16_t residual4;
+      logic [SumWidth-1:0] sum4;
+      logic [SumWidth-1:0] diff4;
+    } antenna_state_t;
+
+    typedef struct packed {
+      cplx16_t estimate0;
+      logic [SumWidth-1:0] estimate_sum0;
+      logic signed [SeqProductWidth-1:0] common;
+      logic signed [SeqProductWidth-1:0] re_part;
+      logic signed [SeqProductWidth-1:0] im_part;
+      logic [2*TermWidth-1:0] term;
+    } layer0_state_t;
+
+    antenna_state_t antenna_state;
+    antenna_state_t antenna_past_q;
+    layer0_state_t layer0_state;
+    layer0_state_t layer0_past_q;
+    logic antenna_held_q;
+    logic [NumLayers-1:0] lane_held_q;
+
+    assign antenna_state = '{
+            y0: y0_q[a],
+            total1: total1_q[a],
+            y1: y1_q[a],
+            total2: total2_q[a],
+            y2: y2_q[a],
+            residual3: residual3_q[a],
+            residual4: residual4_q[a],
+            sum4: sum4_q[a],
+            diff4: diff4_q[a]
+        };
+    assign layer0_state = '{
+            estimate0: estimate0_q[a],
+            estimate_sum0: estimate_sum0_q[a],
+            common: g_layer0[a].common_q,
+            re_part: g_layer0[a].re_part_q,
+            im_part: g_layer0[a].im_part_q,
+            term: layer0_term[a]
+        };
+
+    always_ff @(posedge clk_i) begin
+      antenna_past_q <= antenna_state;
+      layer0_past_q  <= layer0_state;
+      antenna_held_q <= rst_ni && !antenna_en_i[a];
+      for (int unsigned l = 0; l < NumLayers; l++) begin
+        lane_held_q[l] <= rst_ni && !lane_en_i[l][a];
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        antenna_held_q |-> antenna_state == antenna_past_q)
+    else $error("%m: residual operand of a disabled antenna moved");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_held_q[0] |-> layer0_state == layer0_past_q)
+    else $error("%m: layer 0 product operand of a disabled lane moved");
+
+    for (genvar l = 1; l < NumLayers; l++) begin : g_layer
+      term_t term_past_q;
+
+      always_ff @(posedge clk_i) begin
+        term_past_q <= g_term[l].g_antenna[a].g_sign.term_q;
+      end
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lane_held_q[l] |-> g_term[l].g_antenna[a].g_sign.term_q == term_past_q)
+      else $error("%m: pilot term of a disabled lane moved");
+    end
+  end
+
   for (genvar l = 0; l < NumLayers; l++) begin : g_term_check
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
       disabled_term_zero :

@@ -216,6 +216,30 @@ module ckd_llr
     !(job_i.dfts ? eq_valid_i : tdec_valid_i))
   else $error("ckd_llr: valid on the input the job does not select");
 
+  // multiplier operands of disabled layers, compared with their values one cycle earlier
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_held
+    logic held_q;
+
+    always_ff @(posedge clk_i) begin
+      held_q <= rst_ni && !job_i.layer_enable[layer];
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> $stable(
+        {
+          x0_q[layer],
+          sinr0_q[layer],
+          g_layer[layer].u_demap.u_product_q,
+          g_layer[layer].u_demap.mant_q,
+          g_layer[layer].u_demap.u3_q,
+          g_layer[layer].u_demap.pair_q,
+          g_layer[layer].u_demap.scaled_q,
+          g_layer[layer].u_demap.pair_product_q,
+          g_layer[layer].u_demap.distance4_q
+        }
+    ))
+    else $error("%m: multiplier operand of a disabled layer moved");
+  end
+
   for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_lane_checks
     disabled_layer_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

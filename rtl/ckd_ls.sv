@@ -242,8 +242,8 @@ module ckd_ls
   end
 
   always_ff @(posedge clk_i) begin
-    if (slope_valid_i && slope_ready_o) begin
-      for (int unsigned l = 0; l < NumLayers; l++) begin
+    for (int unsigned l = 0; l < NumLayers; l++) begin
+      if (slope_valid_i && slope_ready_o && layer_en_q[l]) begin
         slope_q[l] <= unsigned'(slope_i.slope[l]);
       end
     end
@@ -842,6 +842,99 @@ module ckd_ls
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         ls_valid_o && !(job_i.layer_enable[l] && job_i.antenna_enable[a]) |-> ls_o.h[l][a] == '0)
       else $error("ckd_ls: disabled lane %0d/%0d contributes a value", l, a);
+    end
+  end
+
+  // operands of unused lanes, compared with their values one cycle earlier once the job
+  // has left the lane unused for two cycles
+  for (genvar l = 0; l < NumLayers; l++) begin : g_slope_held
+    logic [PhaseWidth-1:0] slope_past_q;
+    logic [1:0] unused_q;
+
+    always_ff @(posedge clk_i) begin
+      slope_past_q <= slope_q[l];
+      unused_q <= {unused_q[0], rst_ni && !job_i.layer_enable[l]};
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &unused_q |-> slope_q[l] == slope_past_q)
+    else $error("%m: slope of a disabled layer moved");
+  end
+
+  for (genvar slot = 0; slot < RotateSlots; slot++) begin : g_held
+    localparam int unsigned First = 2 * slot;
+    localparam int unsigned Second = 2 * slot + 1;
+    localparam bit Paired = (Second < NumLayers);
+    localparam bit SeqSlot = (NumLayers > 2) && (slot == RotateSlots - 1);
+
+    logic layers_used;
+    logic seq_used;
+    logic [1:0] phase_unused_q;
+    logic [1:0] slot_unused_q;
+    logic [PhaseWidth-1:0] phase_low_past_q;
+    logic [HalfPhase-1:0] phase_high_past_q;
+    logic [RotateWidth-1:0] rotate_phase_past_q;
+    logic signed [RampWidth-1:0] b_re_past_q;
+    logic signed [RampWidth:0] b_sum_past_q;
+    logic signed [RampWidth:0] b_diff_past_q;
+
+    assign layers_used = job_i.layer_enable[First] || (Paired && job_i.layer_enable[Second]);
+    assign seq_used = SeqSlot && job_i.dfts;
+
+    always_ff @(posedge clk_i) begin
+      phase_low_past_q <= g_slot[slot].phase_low_q;
+      phase_high_past_q <= g_slot[slot].phase_high_q;
+      rotate_phase_past_q <= g_slot[slot].rotate_phase_q;
+      b_re_past_q <= g_slot[slot].b_re_q;
+      b_sum_past_q <= g_slot[slot].b_sum_q;
+      b_diff_past_q <= g_slot[slot].b_diff_q;
+      phase_unused_q <= {phase_unused_q[0], rst_ni && !layers_used};
+      slot_unused_q <= {
+        slot_unused_q[0],
+        rst_ni && !(seq_used ? job_i.layer_enable[0] && (|job_i.antenna_enable[NumAntennas-1:0]) : layers_used)
+      };
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &phase_unused_q |->
+        g_slot[slot].phase_low_q == phase_low_past_q &&
+        g_slot[slot].phase_high_q == phase_high_past_q &&
+        g_slot[slot].rotate_phase_q == rotate_phase_past_q)
+    else $error("%m: ramp phase of unused layers moved");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &slot_unused_q |->
+        g_slot[slot].b_re_q == b_re_past_q && g_slot[slot].b_sum_q == b_sum_past_q &&
+        g_slot[slot].b_diff_q == b_diff_past_q)
+    else $error("%m: rotator operand of unused layers moved");
+
+    for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
+      logic lane_used;
+      logic [1:0] lane_unused_q;
+      logic signed [LsWidth-1:0] a_re_past_q;
+      logic signed [LsWidth-1:0] a_im_past_q;
+      logic signed [LsWidth:0] a_sum_past_q;
+      logic [2:0][LsWidth+RampWidth:0] product_past_q;
+      logic [2:0][LsWidth+RampWidth:0] product;
+
+      assign lane_used = job_i.antenna_enable[a] &&
+          (seq_used ? job_i.layer_enable[0] : layers_used);
+      assign product = {
+        g_slot[slot].g_antenna[a].u_ramp.g_three.common_q,
+        g_slot[slot].g_antenna[a].u_ramp.g_three.re_part_q,
+        g_slot[slot].g_antenna[a].u_ramp.g_three.im_part_q
+      };
+
+      always_ff @(posedge clk_i) begin
+        a_re_past_q <= g_slot[slot].g_antenna[a].a_re_q;
+        a_im_past_q <= g_slot[slot].g_antenna[a].a_im_q;
+        a_sum_past_q <= g_slot[slot].g_antenna[a].a_sum_q;
+        product_past_q <= product;
+        lane_unused_q <= {lane_unused_q[0], rst_ni && !lane_used};
+      end
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) &lane_unused_q |->
+          g_slot[slot].g_antenna[a].a_re_q == a_re_past_q &&
+          g_slot[slot].g_antenna[a].a_im_q == a_im_past_q &&
+          g_slot[slot].g_antenna[a].a_sum_q == a_sum_past_q && product == product_past_q)
+      else $error("%m: rotator operand of an unused lane moved");
     end
   end
 
