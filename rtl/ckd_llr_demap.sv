@@ -143,10 +143,12 @@ module ckd_llr_demap
   function automatic logic signed [UWidth-1:0] round_u(
       input logic signed [UProductWidth-1:0] value);
     logic signed [UProductWidth-1:0] rounded;
+    logic signed [UWidth-1:0] result;
     rounded = (value + UProductWidth'(1 << 14)) >>> 15;
-    if (rounded > UMax) return UMax[UWidth-1:0];
-    if (rounded < UMin) return UMin[UWidth-1:0];
-    return rounded[UWidth-1:0];
+    if (rounded > UMax) result = UMax[UWidth-1:0];
+    else if (rounded < UMin) result = UMin[UWidth-1:0];
+    else result = rounded[UWidth-1:0];
+    return result;
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -189,11 +191,13 @@ module ckd_llr_demap
                                                       input logic [2:0] q);
     logic signed [UWidth+2:0] shifted;
     logic signed [UWidth+2:0] top;
+    logic [PositionWidth-1:0] result;
     shifted = ((UWidth + 3)'(u) + ((UWidth + 3)'(LevelUnit) <<< q)) >>> 11;
     top = ((UWidth + 3)'(1) <<< q) - 1'b1;
-    if (shifted < 0) return '0;
-    if (shifted > top) return top[PositionWidth-1:0];
-    return shifted[PositionWidth-1:0];
+    if (shifted < 0) result = '0;
+    else if (shifted > top) result = top[PositionWidth-1:0];
+    else result = shifted[PositionWidth-1:0];
+    return result;
   endfunction
 
   function automatic level_t level_of(input logic [PositionWidth-1:0] position,
@@ -358,17 +362,19 @@ module ckd_llr_demap
   // halving.
   function automatic logic [7:0] clamp_llr(input logic signed [ProductWidth-1:0] value,
                                            input logic [ShiftWidth-1:0] shift);
-    logic signed [ ProductWidth-1:0] floored;
+    logic signed [ProductWidth-1:0] floored;
     logic signed [QuotientWidth-1:0] quotient;
     logic signed [QuotientWidth-1:0] rounded;
+    logic [7:0] result;
     floored = value >>> shift;
     if (floored > ProductWidth'(QuotientMax)) quotient = QuotientMax;
     else if (floored < ProductWidth'(QuotientMin)) quotient = QuotientMin;
     else quotient = floored[QuotientWidth-1:0];
     rounded = (quotient + QuotientWidth'(1)) >>> 1;
-    if (rounded > LlrMax) return LlrMax[7:0];
-    if (rounded < LlrMin) return LlrMin[7:0];
-    return rounded[7:0];
+    if (rounded > LlrMax) result = LlrMax[7:0];
+    else if (rounded < LlrMin) result = LlrMin[7:0];
+    else result = rounded[7:0];
+    return result;
   endfunction
 
   logic [MaxQm-1:0][7:0] llr_q;

@@ -61,6 +61,8 @@ module ckd_llr_report
   typedef logic [LogTableSize-1:0][LogWidth-1:0] log_table_t;
 
   // round(2^16 * 10 log10(1 + (i + 0.5) / 128))
+  // elaboration evaluates the function into a constant, so it never runs in simulation
+  /* verilator coverage_off */
   function automatic log_table_t build_log_table();
     log_table_t entries;
     for (int unsigned i = 0; i < LogTableSize; i++) begin
@@ -70,6 +72,7 @@ module ckd_llr_report
     end
     return entries;
   endfunction
+  /* verilator coverage_on */
 
   localparam log_table_t LogTable = build_log_table();
 
@@ -285,11 +288,13 @@ module ckd_llr_report
   function automatic logic signed [ReportWidth-1:0] decibel_report(
       input logic signed [DbWidth-1:0] value, input logic signed [DbWidth-1:0] count,
       input logic signed [DiffWidth-1:0] offset);
-    logic signed [DiffWidth-1:0] difference;
+    logic signed [  DiffWidth-1:0] difference;
+    logic signed [ReportWidth-1:0] result;
     difference = DiffWidth'(value) - DiffWidth'(count) - offset;
-    if (difference > ReportMax) return ReportMax[ReportWidth-1:0];
-    if (difference < ReportMin) return ReportMin[ReportWidth-1:0];
-    return difference[ReportWidth-1:0];
+    if (difference > ReportMax) result = ReportMax[ReportWidth-1:0];
+    else if (difference < ReportMin) result = ReportMin[ReportWidth-1:0];
+    else result = difference[ReportWidth-1:0];
+    return result;
   endfunction
 
   logic log_sum;
@@ -377,9 +382,11 @@ module ckd_llr_report
 
   function automatic logic signed [ReportWidth-1:0] saturate_report(
       input logic signed [CfoProductWidth-1:0] value);
-    if (value > CfoProductWidth'(ReportMax)) return ReportMax[ReportWidth-1:0];
-    if (value < CfoProductWidth'(ReportMin)) return ReportMin[ReportWidth-1:0];
-    return value[ReportWidth-1:0];
+    logic signed [ReportWidth-1:0] result;
+    if (value > CfoProductWidth'(ReportMax)) result = ReportMax[ReportWidth-1:0];
+    else if (value < CfoProductWidth'(ReportMin)) result = ReportMin[ReportWidth-1:0];
+    else result = value[ReportWidth-1:0];
+    return result;
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -420,10 +427,16 @@ module ckd_llr_report
 
   function automatic logic signed [ReportWidth-1:0] timing_report(input phase24_t slope);
     logic signed [TimingWidth-1:0] rounded;
+    logic signed [ReportWidth-1:0] result;
     rounded = (-TimingWidth'(slope) + TimingWidth'(1 << 7)) >>> 8;
-    if (rounded > TimingWidth'(ReportMax)) return ReportMax[ReportWidth-1:0];
-    if (rounded < TimingWidth'(ReportMin)) return ReportMin[ReportWidth-1:0];
-    return rounded[ReportWidth-1:0];
+    if (rounded > TimingWidth'(ReportMax)) result = ReportMax[ReportWidth-1:0];
+    // -slope + 128 is at least 129 - 2^23, so rounded never falls below ReportMin
+    /* verilator coverage_off */
+    else if (rounded < TimingWidth'(ReportMin)) result = ReportMin[ReportWidth-1:0];
+    /* verilator coverage_on */
+    else
+      result = rounded[ReportWidth-1:0];
+    return result;
   endfunction
 
   // report fields as they are formed; unused layers stay zero

@@ -20,6 +20,8 @@ module ckd_sincos #(
   typedef logic [PairSize-1:0][2*MagnitudeWidth-1:0] pair_table_t;
 
   // quarter wave, 32767 sin(pi k / 512) rounded half away from zero
+  // elaboration evaluates both table functions into constants, so they never run in simulation
+  /* verilator coverage_off */
   function automatic table_t build_table();
     table_t quarter;
     for (int unsigned k = 0; k < TableSize; k++) begin
@@ -38,6 +40,7 @@ module ckd_sincos #(
     end
     return pairs;
   endfunction
+  /* verilator coverage_on */
 
   localparam pair_table_t Pairs = build_pairs();
 

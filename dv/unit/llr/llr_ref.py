@@ -138,9 +138,10 @@ def make_job(rng, index):
         qm = stream_qm
     antenna_enable = rng.randrange(1, 16)
     positions = rng.randint(1, 4)
+    # job 5 has no data symbol, so its SINR count is zero and its SINR fields saturate high
     symbol_map = []
     for l in range(SYMBOLS):
-        data = rng.randrange(2)
+        data = rng.randrange(2) if index != 5 else 0
         symbol_map.append((0, data, 0, rng.randrange(positions)))
     segments = len({m[3] for m in symbol_map if m[1]})
     return dict(prb_count=prb_count, layer_enable=layer_enable, antenna_enable=antenna_enable,
@@ -219,6 +220,9 @@ def make_stream(rng, job):
             data = 1
             if last and rng.random() < 0.3:
                 data = 0
+            elif not last and rng.random() < 0.02:
+                # a transfer without data inside a symbol keeps the pi/2-BPSK parity
+                data = 0
             draw = rng.random()
             bound = 32768 if loud or draw < 0.1 else 1024 if draw < 0.35 else 8192
             x = [(rng.randrange(-bound, bound), rng.randrange(-bound, bound)) for _ in range(LAYERS)]
@@ -229,6 +233,8 @@ def make_stream(rng, job):
             transfers.append(dict(x=x, sinr=sinr, sym=sym, data=data, last=int(last),
                                   last_job=int(last_job)))
     slope = [rng.randrange(1 << 24) for _ in range(LAYERS)]
+    # the most negative slope gives the largest timing offset, which saturates
+    slope[0] = 1 << 23 if rng.random() < 0.2 else slope[0]
     zero = rng.random() < 0.15
     sums = dict(rsrp=[0 if zero else rng.randrange(1 << rng.randint(1, 48)) for _ in range(LAYERS)],
                 cfo=[rng.randrange(1 << 32) for _ in range(LAYERS)],
