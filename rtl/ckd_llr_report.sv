@@ -429,13 +429,12 @@ module ckd_llr_report
     logic signed [TimingWidth-1:0] rounded;
     logic signed [ReportWidth-1:0] result;
     rounded = (-TimingWidth'(slope) + TimingWidth'(1 << 7)) >>> 8;
+    result  = rounded[ReportWidth-1:0];
     if (rounded > TimingWidth'(ReportMax)) result = ReportMax[ReportWidth-1:0];
     // -slope + 128 is at least 129 - 2^23, so rounded never falls below ReportMin
     /* verilator coverage_off */
-    else if (rounded < TimingWidth'(ReportMin)) result = ReportMin[ReportWidth-1:0];
+    if (rounded < TimingWidth'(ReportMin)) result = ReportMin[ReportWidth-1:0];
     /* verilator coverage_on */
-    else
-      result = rounded[ReportWidth-1:0];
     return result;
   endfunction
 
