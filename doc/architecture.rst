@@ -272,8 +272,9 @@ leaves free.
 Ramp rotation in ckd_ls
 -----------------------
 
-Layers 0 and 1 share one ramp rotator per antenna and one sine table, and
-layers 2 and 3 another. A layer has a pilot on every other RE in type 1 and
+Layers 0 and 1 share one ramp rotator per antenna, and layers 2 and 3
+another. The two slots read their ramps from one sine table instance with an
+angle per slot. A layer has a pilot on every other RE in type 1 and
 on two REs of six in type 2, and the grid stream keeps that pattern across
 chunks, symbols and positions. When the two layers of a rotator have
 different CDM groups their pilots never meet. When they share a group, the
@@ -303,14 +304,16 @@ rotator per layer.
 Covariance in ckd_cov
 ---------------------
 
-ckd_cov takes one residual RE per cycle. The pilot terms h·conj(p) of every
-layer are formed in the first stage and summed over the layers in the second,
-and a DFT-s-OFDM term h·s meets that sum in the third, so the residual e is
-ready in the fourth stage together with e_re + e_im and e_re − e_im of each
-antenna. Each of the six antenna pairs then forms e_a·conj(e_b) from three
-real products, b_re·(a_re + a_im), a_im·(b_re − b_im) and a_re·(b_re + b_im),
-and each diagonal entry from two squares. The sequence term uses three
-products per antenna in the same way.
+ckd_cov takes one residual RE per cycle. The pilot terms h·p of layers 1 to
+3 are formed by sign changes in the first stage and summed in the second.
+Layer 0 takes its term from three products per antenna in both waveforms,
+with the QPSK pilot entered as ±2^14 ± j·2^14 in CP-OFDM and the sequence
+value s in DFT-s-OFDM, and the term meets the sum in the third stage. The
+residual e is ready in the fourth stage together with e_re + e_im and
+e_re − e_im of each antenna. Each of the six antenna pairs then forms
+e_a·conj(e_b) from three real products, b_re·(a_re + a_im),
+a_im·(b_re − b_im) and a_re·(b_re + b_im), and each diagonal entry from two
+squares.
 
 A run of residuals of one PRB group is summed in registers and added to the
 group's earlier sum from the covariance RAM in the cycle in which the run

@@ -83,14 +83,26 @@ Missed targets
   output an ideal network in the report script did not change the timing in
   OpenSTA and was reverted. The next step is a bench reset that falls after
   time zero, or the request held low by a flop that the reset clears.
-* ckd_ls (115,159 cells) and ckd_cov (162,057 cells) keep the multipliers
-  that one RE per cycle needs. In pass 2 of use case 1 every RE carries the
-  pilots of two layers on four antennas and every RE is a residual RE, so
-  ckd_ls rotates eight values per cycle on eight rotators of three products,
-  and ckd_cov forms four squares and six pair products of three multiplies
-  for every residual. Sharing them would halve the rate of pass 2, about
-  6,500 cycles in use case 1. The twelve sequence multiplies of ckd_cov serve
-  DFT-s-OFDM jobs only. The despread chunk buffers of ckd_ls (four of
+* ckd_ls and ckd_cov keep the multipliers that one RE per cycle needs.
+  ``make synth SYNTH_TOPS=ckd_ls`` gives 113,355 cells and 10,897 flip-flops
+  with 755.9 ps of setup slack, against 115,159 cells, 10,897 flip-flops and
+  765.3 ps on the same flow before the two rotator slots read one two-angle
+  sine table and the rotators were built from ckd_cmul. ``make synth
+  SYNTH_TOPS=ckd_cov`` gives 171,507 cells, 7,105 flip-flops and 13 macros
+  with 1,044.1 ps, against 170,470 cells and 7,261 flip-flops before the
+  layer 0 residual term of both waveforms moved onto the twelve multipliers
+  that served DFT-s-OFDM only. The residual stage ckd_cov_resid went from
+  54,668 to 52,267 cells and from 2,464 to 2,320 flip-flops, while the
+  unit's own logic, whose RTL did not change, was mapped to 3,523 more
+  cells. The cause of that difference is not established. The twelve
+  multipliers now also switch on the CP-OFDM residual REs that carry a
+  layer 0 pilot, where a sign change sufficed before. In pass 2 of use case
+  1 every RE carries the pilots of two layers on four antennas and every RE
+  is a residual RE, so ckd_ls rotates eight values per cycle on eight
+  rotators of three products, and ckd_cov forms four squares, six pair
+  products of three multiplies and the layer 0 term of four antennas for
+  every residual. Sharing them would halve the rate of pass 2, about 6,500
+  cycles in use case 1. The despread chunk buffers of ckd_ls (four of
   912 bits) stay flops, because each layer writes its own buffer in the same
   cycle as the others and a 6-word buffer would fill under a fifth of a
   register-file macro.
@@ -122,11 +134,22 @@ Missed targets
   symbol from RAM per cycle instead of a delay-feedback chain.
 
 * Coverage of lines and branches per unit (``make coverage``). The RTL as a
-  whole reaches 95.1 % of its line points and 95.3 % of its branch points,
-  but ckd_cmd reaches 88.5 % of its lines and ckd_llr 89.6 % of its branches.
-  The misses lie in ckd_cmd_regs and ckd_cmd_decode and in the demapper and
-  report formatter of ckd_llr, and their cause is not established.
+  whole reaches 95.3 % of its line points and 95.8 % of its branch points,
+  but ckd_cmd reaches 88.5 % of its lines. The misses lie in ckd_cmd_regs
+  and ckd_cmd_decode, and their cause is not established.
   doc/verification.rst lists them with the other low figures.
+* Verilator 5.052 never counts the taken arm of an ``if`` whose body is a
+  ``return`` inside a function, so such a clamp reads as missed however
+  often it acts. ckd_llr wrote its clamps that way and reached 89.6 % of
+  its branches in ``make coverage``. Its clamps now end in one ``return``,
+  and the same target gives ckd_llr 99.2 % of 120 line points and 97.5 % of
+  120 branch points, measured before the two clamps of the timing report were
+  split so that only the unreachable one is excluded (doc/verification.rst
+  gives the misses). ``make coverage`` has not been rerun after that split. The functions of ckd_cmul, ckd_cov_resid,
+  ckd_eq_layer, ckd_fint, ckd_fint_rotate, ckd_ls_despread, ckd_tdec,
+  ckd_tdec_pkg, ckd_wgt_ldl, ckd_wgt_pkg, ckd_wgt_seq and ckd_wgt_subst
+  still return inside an ``if``, so their branch figures are lower than what
+  the tests reach.
 * ckd_fint is still among the largest units. Synthesized alone (``make
   synth SYNTH_TOPS=ckd_fint``) it holds 241,333 cells and 12,111
   flip-flops, with 709 ps of setup slack. Most of its cells are multipliers

@@ -44,11 +44,13 @@ Modules
      - ``Stages`` cycles
      - flops
    * - ckd_cmul
-     - complex multiply with rounding and saturation
+     - complex multiply with rounding and saturation; with ``OperandSums``
+       three products of operands and operand sums that the caller registers
      - 2 cycles
      - pipeline
    * - ckd_sincos
-     - sine and cosine of a 16-bit phase from a quarter-wave table
+     - sine and cosine of ``Angles`` 16-bit phases from a quarter-wave table,
+       each angle with its own enable
      - 2 cycles
      - pipeline
    * - ckd_cordic
@@ -64,6 +66,23 @@ Modules
      - leading-zero count as a binary tree, ``count_o = Width`` for zero
      - combinational
      - none
+
+``ckd_cmul`` with ``OperandSums`` set takes ``a_i`` as {a_re + a_im, a_im,
+a_re} and ``b_i`` as {b_im - b_re, b_re + b_im, b_re}, one bit wider for each
+sum, and forms re = b_re (a_re + a_im) - a_im (b_re + b_im) and im = b_re (a_re
++ a_im) + a_re (b_im - b_re). The sums are exact, so the result equals that of
+the four-product form. ``conj_i`` is not used in that form, and a caller that
+needs the conjugate negates b_im before it forms the sums. ckd_ls uses it for
+its ramp rotators, whose b operand and sums are shared by the four antennas of
+a slot.
+
+``ckd_sincos`` with one angle reads the 257-entry quarter table twice, at the
+sine and the cosine entry. With two or more angles each angle reads one row of
+a 129-entry octant table that holds T[m] and T[256 - m], because the cosine
+entry of a phase is 256 minus its sine entry, and picks the two magnitudes by
+the octant. Both forms give the values of the numerics chapter, and an
+assertion compares the octant read with the quarter table on every lookup.
+ckd_ls reads the ramp of both rotator slots from one two-angle instance.
 
 The latency of a pipelined operator counts cycles in which ``en_i`` is high.
 When ``en_i`` is low every register holds, including the valid bits of

@@ -78,7 +78,10 @@ ahead of its validation error, and that it never reaches the datapath.
 The ckd_llr bench compares every LLR byte exactly with its own reference,
 which follows the LLR section of the numerics chapter. Its generator fails
 unless the checked REs include a zero gain, a gain below 2^11, the largest
-SINR and a gain mantissa that rounds to 4096.
+SINR and a gain mantissa that rounds to 4096. Its stimulus also holds a job
+without data symbols, whose SINR fields saturate high, the most negative
+timing slope, whose timing field saturates, and transfers without data inside
+a symbol, which leave the pi/2-BPSK parity as it is.
 
 Top-level testbench
 -------------------
@@ -1613,16 +1616,16 @@ bins, because Verilator ignores ``binsof``.
      - no branch
    * - ckd_cmd
      - 88.5 % (262)
-     - 98.8 % (256)
+     - 99.2 % (256)
    * - ckd_dma
-     - 100.0 % (184)
-     - 100.0 % (194)
+     - 100.0 % (185)
+     - 100.0 % (196)
    * - ckd_dmrs
-     - 100.0 % (73)
-     - 100.0 % (92)
+     - 100.0 % (78)
+     - 100.0 % (94)
    * - ckd_ls
-     - 97.0 % (66)
-     - 96.9 % (98)
+     - 98.5 % (65)
+     - 97.8 % (92)
    * - ckd_fint
      - 97.3 % (149)
      - 95.3 % (190)
@@ -1630,8 +1633,8 @@ bins, because Verilator ignores ``binsof``.
      - 100.0 % (66)
      - 100.0 % (96)
    * - ckd_cov
-     - 95.0 % (101)
-     - 97.7 % (128)
+     - 95.2 % (104)
+     - 97.8 % (134)
    * - ckd_wgt
      - 97.8 % (320)
      - 93.4 % (316)
@@ -1642,16 +1645,17 @@ bins, because Verilator ignores ``binsof``.
      - 91.2 % (445)
      - 91.5 % (448)
    * - ckd_llr
-     - 98.1 % (105)
-     - 89.6 % (144)
+     - 99.2 % (120)
+     - 97.5 % (120)
    * - leaf library
-     - 94.8 % (307)
-     - 96.0 % (420)
+     - 95.2 % (315)
+     - 95.9 % (438)
    * - all RTL
-     - 95.1 % (2,156)
-     - 95.3 % (2,508)
+     - 95.3 % (2,187)
+     - 95.8 % (2,506)
 
-The figures are those of the coverage run in a clean-clone ``make test``.
+The figures are those of ``make coverage`` on the RTL with the held-operand
+assertions of ckd_ls, ckd_cov and ckd_llr and the one-exit clamps of ckd_llr.
 The functional groups have 208 bins, and 206 are hit. The two bins left are
 the abort in the solves without ckd_llr, alone and with a read burst in
 flight, and they are waived. ckd_cmd offers the first data gather of a job
@@ -1669,10 +1673,25 @@ verification, so the points are named by their file, and
   ckd_cmd_decode. ``case_large_rings`` (2^15-entry rings above 4 GB, slot
   numbers near the wrap) did not move them, so they are not in the ring
   size, base or ``SLOT_READY`` paths. Their cause is not established.
-* ckd_llr, 89.6 % of branches, with the misses in ckd_llr_demap and
-  ckd_llr_report. The demapper's constellation level and gain signals keep
-  some bits constant, so the cases do not reach every demapping region at
-  every gain.
+* ckd_llr read 89.6 % of its branches while its clamps returned from inside
+  an ``if``, whose taken arm Verilator 5.052 does not count. With one exit
+  per clamp it reaches 97.5 %. The top-level tests leave three branch points
+  that the ckd_llr bench reaches: a transfer without data inside a symbol,
+  which ckd_eq and ckd_tdec never send, and the two waits of the report
+  formatter, because the job's last transfer is always waiting and ckd_cmd
+  always takes the report. The lower clamp of the timing report is
+  unreachable, because the slope is at most 2^23 - 1, and the table
+  functions of ckd_llr_report and ckd_sincos run only at elaboration. These
+  three are kept out of coverage with a reason at the pragma. In the run
+  above the pragma of the timing report also took out the branch points of
+  its upper clamp, which the top-level tests do not reach, and left that
+  clamp's line point as the one missed line. The clamps were then split into
+  two ``if`` statements so that only the lower one is excluded. The ckd_llr
+  bench, built by hand with ``--coverage-line`` (no make target does this)
+  and run on its three seeds, reaches all 122 branch points and 118 of 119
+  line points of the unit after that change (the missed line is the default
+  arm of the report state, which the top-level tests reach before their
+  first reset).
 * ckd_tdec, 91.2 % of lines and 91.5 % of branches, most of the misses in
   ckd_tdec_bfly and the twiddle package. The cases run 33 of the 53 valid
   DFT-s-OFDM sizes, so some butterfly arms and twiddle rows may belong to
@@ -1730,8 +1749,7 @@ Results
      - 32 cycles
      - ``make unit-test``, ``dv/unit/wgt``
    * - RTL line and branch coverage of the top-level tests (target 90 %)
-     - 95.1 % and 95.3 %; ckd_cmd 88.5 % of lines and ckd_llr 89.6 % of
-       branches below the target
+     - 95.3 % and 95.8 %; ckd_cmd 88.5 % of lines below the target
      - ``make coverage``
    * - Functional cover points of the top-level tests
      - 206 of 208 bins
