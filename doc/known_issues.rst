@@ -134,7 +134,7 @@ Missed targets
   symbol from RAM per cycle instead of a delay-feedback chain.
 
 * Coverage of lines and branches per unit (``make coverage``). The RTL as a
-  whole reaches 95.3 % of its line points and 95.8 % of its branch points,
+  whole reaches 95.4 % of its line points and 95.7 % of its branch points,
   but ckd_cmd reaches 88.5 % of its lines. The misses lie in ckd_cmd_regs
   and ckd_cmd_decode, and their cause is not established.
   doc/verification.rst lists them with the other low figures.
@@ -142,10 +142,8 @@ Missed targets
   ``return`` inside a function, so such a clamp reads as missed however
   often it acts. ckd_llr wrote its clamps that way and reached 89.6 % of
   its branches in ``make coverage``. Its clamps now end in one ``return``,
-  and the same target gives ckd_llr 99.2 % of 120 line points and 97.5 % of
-  120 branch points, measured before the two clamps of the timing report were
-  split so that only the unreachable one is excluded (doc/verification.rst
-  gives the misses). ``make coverage`` has not been rerun after that split. The functions of ckd_cmul, ckd_cov_resid,
+  and the same target gives ckd_llr 100.0 % of 119 line points and 96.7 %
+  of 122 branch points (doc/verification.rst gives the misses). The functions of ckd_cmul, ckd_cov_resid,
   ckd_eq_layer, ckd_fint, ckd_fint_rotate, ckd_ls_despread, ckd_tdec,
   ckd_tdec_pkg, ckd_wgt_ldl, ckd_wgt_pkg, ckd_wgt_seq and ckd_wgt_subst
   still return inside an ``if``, so their branch figures are lower than what

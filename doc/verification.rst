@@ -1645,14 +1645,14 @@ bins, because Verilator ignores ``binsof``.
      - 91.2 % (445)
      - 91.5 % (448)
    * - ckd_llr
-     - 99.2 % (120)
-     - 97.5 % (120)
+     - 100.0 % (119)
+     - 96.7 % (122)
    * - leaf library
      - 95.2 % (315)
      - 95.9 % (438)
    * - all RTL
-     - 95.3 % (2,187)
-     - 95.8 % (2,506)
+     - 95.4 % (2,186)
+     - 95.7 % (2,508)
 
 The figures are those of ``make coverage`` on the RTL with the held-operand
 assertions of ckd_ls, ckd_cov and ckd_llr and the one-exit clamps of ckd_llr.
@@ -1675,23 +1675,15 @@ verification, so the points are named by their file, and
   size, base or ``SLOT_READY`` paths. Their cause is not established.
 * ckd_llr read 89.6 % of its branches while its clamps returned from inside
   an ``if``, whose taken arm Verilator 5.052 does not count. With one exit
-  per clamp it reaches 97.5 %. The top-level tests leave three branch points
+  per clamp it reaches 96.7 %. The top-level tests leave four branch points
   that the ckd_llr bench reaches: a transfer without data inside a symbol,
-  which ckd_eq and ckd_tdec never send, and the two waits of the report
+  which ckd_eq and ckd_tdec never send, the two waits of the report
   formatter, because the job's last transfer is always waiting and ckd_cmd
-  always takes the report. The lower clamp of the timing report is
+  always takes the report, and the upper clamp of the timing report, which
+  needs a slope within 128 of -2^23. The lower clamp of the timing report is
   unreachable, because the slope is at most 2^23 - 1, and the table
   functions of ckd_llr_report and ckd_sincos run only at elaboration. These
-  three are kept out of coverage with a reason at the pragma. In the run
-  above the pragma of the timing report also took out the branch points of
-  its upper clamp, which the top-level tests do not reach, and left that
-  clamp's line point as the one missed line. The clamps were then split into
-  two ``if`` statements so that only the lower one is excluded. The ckd_llr
-  bench, built by hand with ``--coverage-line`` (no make target does this)
-  and run on its three seeds, reaches all 122 branch points and 118 of 119
-  line points of the unit after that change (the missed line is the default
-  arm of the report state, which the top-level tests reach before their
-  first reset).
+  are kept out of coverage with a reason at the pragma.
 * ckd_tdec, 91.2 % of lines and 91.5 % of branches, most of the misses in
   ckd_tdec_bfly and the twiddle package. The cases run 33 of the 53 valid
   DFT-s-OFDM sizes, so some butterfly arms and twiddle rows may belong to
@@ -1749,7 +1741,7 @@ Results
      - 32 cycles
      - ``make unit-test``, ``dv/unit/wgt``
    * - RTL line and branch coverage of the top-level tests (target 90 %)
-     - 95.3 % and 95.8 %; ckd_cmd 88.5 % of lines below the target
+     - 95.4 % and 95.7 %; ckd_cmd 88.5 % of lines below the target
      - ``make coverage``
    * - Functional cover points of the top-level tests
      - 206 of 208 bins
