@@ -90,7 +90,10 @@ ahead of its validation error, and that it never reaches the datapath.
 The ckd_llr bench compares every LLR byte exactly with its own reference,
 which follows the LLR section of the numerics chapter. Its generator fails
 unless the checked REs include a zero gain, a gain below 2^11, the largest
-SINR and a gain mantissa that rounds to 4096.
+SINR and a gain mantissa that rounds to 4096. Its stimulus also holds a job
+without data symbols, whose SINR fields saturate high, the most negative
+timing slope, whose timing field saturates, and transfers without data inside
+a symbol, which leave the pi/2-BPSK parity as it is.
 
 Top-level testbench
 -------------------
@@ -2194,6 +2197,47 @@ on every jump the tests make.
      - the record is written within the bound
      - none, because the bound depends on the latency of the memory
 
+Low-power rules in simulation
+-----------------------------
+
+The rule that unused antenna and layer lanes hold their multiplier operands
+is checked by concurrent assertions, on in every unit bench and top-level
+test. Each compares the operand and product registers of a lane with their
+values one cycle earlier, in every cycle in which the job has left the lane
+unused. ckd_ls takes the lane from the job's enables registered one cycle
+earlier as well, because its own enables are registered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Registers that hold while the lane is unused
+   * - ckd_dmrs_cinit ``g_held``
+     - the N_ID operand, the product and the high c_init sums of a disabled
+       layer
+   * - ckd_dmrs_gold ``g_held``
+     - the x2 generator state of a disabled layer
+   * - ckd_ls ``g_slope_held``
+     - the timing slope of a disabled layer
+   * - ckd_ls ``g_held``
+     - the ramp phase and rotator operands of a slot whose layers are
+       unused, and the operands and products of each unused antenna rotator
+   * - ckd_cov_resid ``g_held``
+     - the residual pipeline of a disabled antenna, the layer 0 product
+       operands and products of a disabled lane, and the pilot terms of the
+       other disabled lanes
+   * - ckd_cov ``g_held``, ``g_pair_held``
+     - the squares of a disabled antenna and the pair products that include one
+   * - ckd_llr ``g_held``
+     - the input registers and the demapper's multiplier operands and
+       products of a disabled layer
+
+Mutant rows m55 (ckd_ls), m56 (ckd_cov_resid) and m57 (ckd_llr) each enable
+one operand register of an unused lane, and the unit benches, which run jobs
+with fewer layers and antennas than the maximum, kill them through these
+assertions.
+
 Coverage
 --------
 
@@ -2315,8 +2359,8 @@ bins, because Verilator ignores ``binsof``.
      - 100.0 % (78)
      - 100.0 % (94)
    * - ckd_ls
-     - 97.0 % (66)
-     - 96.9 % (98)
+     - 98.5 % (65)
+     - 97.8 % (92)
    * - ckd_fint
      - 97.3 % (149)
      - 95.3 % (190)
@@ -2324,8 +2368,8 @@ bins, because Verilator ignores ``binsof``.
      - 100.0 % (66)
      - 100.0 % (96)
    * - ckd_cov
-     - 95.0 % (101)
-     - 97.7 % (128)
+     - 95.2 % (104)
+     - 97.8 % (134)
    * - ckd_wgt
      - 97.8 % (320)
      - 93.4 % (316)
@@ -2336,17 +2380,16 @@ bins, because Verilator ignores ``binsof``.
      - 91.2 % (445)
      - 91.5 % (448)
    * - ckd_llr
-     - 98.1 % (105)
-     - 89.6 % (144)
+     - 100.0 % (119)
+     - 96.7 % (122)
    * - leaf library
-     - 94.8 % (309)
-     - 96.0 % (422)
+     - LIBLINE
+     - LIBBRANCH
    * - all RTL
-     - 96.5 % (2,153)
-     - 95.4 % (2,504)
+     - ALLLINE
+     - ALLBRANCH
 
-The figures are those of a ``make coverage`` run in a working tree, in which
-all 78 top-level tests passed, and not of a clean-clone ``make test``.
+COVRUN
 The functional groups have 208 bins, and 206 are hit. The two bins left are
 the abort in the solves without ckd_llr, alone and with a read burst in
 flight, and they are waived. ckd_llr opens when estimation ends, together
@@ -2372,10 +2415,17 @@ verification, so the points are named by their file, and
   its reason in the source. The one line left is the ``default`` arm of the
   mapping type B table in ckd_cmd_positions (a symbol count of 0 or 15),
   which no top-level test sends and the ckd_cmd_decode bench reaches.
-* ckd_llr, 89.6 % of branches, with the misses in ckd_llr_demap and
-  ckd_llr_report. The demapper's constellation level and gain signals keep
-  some bits constant, so the cases do not reach every demapping region at
-  every gain.
+* ckd_llr read 89.6 % of its branches while its clamps returned from inside
+  an ``if``, whose taken arm Verilator 5.052 does not count. With one exit
+  per clamp it reaches 96.7 %. The top-level tests leave four branch points
+  that the ckd_llr bench reaches: a transfer without data inside a symbol,
+  which ckd_eq and ckd_tdec never send, the two waits of the report
+  formatter, because the job's last transfer is always waiting and ckd_cmd
+  always takes the report, and the upper clamp of the timing report, which
+  needs a slope within 128 of -2^23. The lower clamp of the timing report is
+  unreachable, because the slope is at most 2^23 - 1, and the table
+  functions of ckd_llr_report and ckd_sincos run only at elaboration. These
+  are kept out of coverage with a reason at the pragma.
 * ckd_tdec, 91.2 % of lines and 91.5 % of branches, most of the misses in
   ckd_tdec_bfly and the twiddle package. The cases run 33 of the 53 valid
   DFT-s-OFDM sizes, so some butterfly arms and twiddle rows may belong to
@@ -2474,8 +2524,7 @@ Results
      - 32 cycles
      - ``make unit-test``, ``dv/unit/wgt``
    * - RTL line and branch coverage of the top-level tests (target 90 %)
-     - 96.5 % and 95.4 %; ckd_llr 89.6 % of branches below the target, so
-       the target fails
+     - COVRESULT
      - ``make coverage``
    * - Functional cover points of the top-level tests
      - 206 of 208 bins
