@@ -498,8 +498,8 @@ cycle before, in every cycle after a cycle in which its lane was disabled.
 Where one multiplier serves several lanes in turn, the rule is taken to mean
 that the multiplier is never loaded with a disabled lane's values. The
 assertions run in the unit benches and at the top level, and each unit bench
-runs jobs with fewer antennas and layers than the maximum. Mutants m60 to m64
-remove one of these enables each.
+runs jobs with fewer antennas and layers than the maximum. Mutants m50,
+m55 to m57 and m60 to m64 each remove one of these enables.
 
 .. list-table::
    :header-rows: 1
@@ -533,10 +533,43 @@ remove one of these enables each.
      - the output stage's reciprocal is loaded for enabled layers only
    * - ``ckd_wgt_out`` ``enabled_layer_multiplied``
      - the output stage's SINR multiplier is loaded for enabled layers only
+   * - ``ckd_ls`` ``g_slope_held``
+     - the timing slope of a disabled layer
+   * - ``ckd_ls`` ``g_held``
+     - the ramp phase and rotator operands of a slot whose layers are
+       unused, and the operands and products of each unused antenna rotator
+   * - ``ckd_cov_resid`` ``g_held``
+     - the residual pipeline of a disabled antenna, the layer 0 product
+       operands and products of a disabled lane, and the pilot terms of the
+       other disabled lanes
+   * - ``ckd_cov`` ``g_held``, ``g_pair_held``
+     - the squares of a disabled antenna and the pair products that include one
+   * - ``ckd_llr`` ``g_held``
+     - the input registers and the demapper's multiplier operands and
+       products of a disabled layer
+   * - ``ckd_eq`` ``disabled_antenna_held``, per antenna
+     - the grid sample, its registered copy and the I + Q and Q − I sums that
+       the weight apply multiplies
+   * - ``ckd_eq`` ``disabled_antenna_layer_held``, per antenna and layer
+     - the antenna's weight operand and its three weight-apply products
+   * - ``ckd_eq`` ``disabled_layer_held``, per layer
+     - the layer's weight operands, weight-apply products, the operands and
+       products of the bias removal and of the derotation
 
 The ckd_wgt_ldl assertion ``unused_antenna_not_issued`` and the ``g_held``
 assertions of ckd_dmrs_cinit and ckd_dmrs_gold check the same rule in those
 modules.
+
+ckd_tdec serves the one layer of a DFT-s-OFDM job and has no antenna or layer
+lanes, so it has no such assertion. Mutant m50 removes the antenna enable of
+the weight operand register in ckd_eq, and the ckd_eq unit bench, which runs
+jobs with fewer than four antennas and layers, kills it through
+``disabled_antenna_layer_held``.
+
+Mutant rows m55 (ckd_ls), m56 (ckd_cov_resid) and m57 (ckd_llr) each enable
+one operand register of an unused lane, and the unit benches, which run jobs
+with fewer layers and antennas than the maximum, kill them through these
+assertions.
 
 Formal proofs
 -------------
@@ -1824,45 +1857,6 @@ it in the two Verilator builds of about 2 minutes each; the runs take 5 to
 15 s. The run with the sweep and the slowest configurations took 11 minutes
 more.
 
-Low-power rules
----------------
-
-The assertions below check the first low-power rule of the specification,
-that unused antenna and layer lanes hold their multiplier operands. Each one
-registers the lane's enable and, in the next cycle, requires every named
-register of a lane that was disabled to keep its value, so it fails in the
-first cycle in which a register of an unused lane changes. They run
-in their unit benches and in every top-level test.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 40 38
-
-   * - Rule
-     - Assertion
-     - Registers held
-   * - Unused antenna and layer lanes hold their multiplier operands
-     - ``disabled_antenna_held`` in ckd_eq, per antenna
-     - the grid sample, its registered copy and the I + Q and Q − I sums that
-       the weight apply multiplies
-   * - Unused antenna and layer lanes hold their multiplier operands
-     - ``disabled_antenna_layer_held`` in ckd_eq, per antenna and layer
-     - the antenna's weight operand and its three weight-apply products
-   * - Unused antenna and layer lanes hold their multiplier operands
-     - ``disabled_layer_held`` in ckd_eq, per layer
-     - the layer's weight operands, weight-apply products, the operands and
-       products of the bias removal and of the derotation
-   * - Unused antenna and layer lanes hold their multiplier operands
-     - the ``g_held`` assertions in ckd_dmrs_cinit and ckd_dmrs_gold, per
-       layer
-     - the c_init operands and products, and the x2 generator
-
-ckd_tdec serves the one layer of a DFT-s-OFDM job and has no antenna or layer
-lanes, so it has no such assertion. Mutant m50 removes the antenna enable of
-the weight operand register in ckd_eq, and the ckd_eq unit bench, which runs
-jobs with fewer than four antennas and layers, kills it through
-``disabled_antenna_layer_held``.
-
 Mutation
 --------
 
@@ -2196,47 +2190,6 @@ on every jump the tests make.
    * - ``top`` completion
      - the record is written within the bound
      - none, because the bound depends on the latency of the memory
-
-Low-power rules in simulation
------------------------------
-
-The rule that unused antenna and layer lanes hold their multiplier operands
-is checked by concurrent assertions, on in every unit bench and top-level
-test. Each compares the operand and product registers of a lane with their
-values one cycle earlier, in every cycle in which the job has left the lane
-unused. ckd_ls takes the lane from the job's enables registered one cycle
-earlier as well, because its own enables are registered.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Assertion
-     - Registers that hold while the lane is unused
-   * - ckd_dmrs_cinit ``g_held``
-     - the N_ID operand, the product and the high c_init sums of a disabled
-       layer
-   * - ckd_dmrs_gold ``g_held``
-     - the x2 generator state of a disabled layer
-   * - ckd_ls ``g_slope_held``
-     - the timing slope of a disabled layer
-   * - ckd_ls ``g_held``
-     - the ramp phase and rotator operands of a slot whose layers are
-       unused, and the operands and products of each unused antenna rotator
-   * - ckd_cov_resid ``g_held``
-     - the residual pipeline of a disabled antenna, the layer 0 product
-       operands and products of a disabled lane, and the pilot terms of the
-       other disabled lanes
-   * - ckd_cov ``g_held``, ``g_pair_held``
-     - the squares of a disabled antenna and the pair products that include one
-   * - ckd_llr ``g_held``
-     - the input registers and the demapper's multiplier operands and
-       products of a disabled layer
-
-Mutant rows m55 (ckd_ls), m56 (ckd_cov_resid) and m57 (ckd_llr) each enable
-one operand register of an unused lane, and the unit benches, which run jobs
-with fewer layers and antennas than the maximum, kill them through these
-assertions.
 
 Coverage
 --------
