@@ -13,6 +13,7 @@ all: lint elab test
 include dv/model/Makefile.inc
 include dv/tb/Makefile.inc
 include syn/Makefile.inc
+include syn/pnr.mk
 
 # Verilator waivers with their reasons are in dv/lint/verilator.vlt, except
 # SYNCASYNCNET, waived because assertions name the asynchronous reset in

@@ -26,6 +26,11 @@ set_output_delay -max [expr {0.30 * $clk_period}] -clock clk $data_outputs
 set_output_delay -min -20 -clock clk $data_outputs
 
 # reset
-# rst_ni reaches only the asynchronous clear of the two-flop reset synchronizer,
-# whose release is retimed to clk, so the port has no timed relation to the clock.
-set_false_path -from [get_ports rst_ni]
+# In ckd_top, rst_ni reaches only the asynchronous clear of the two-flop reset
+# synchronizer, whose release is retimed to clk, so the port has no timed
+# relation to the clock. A unit's rst_ni is driven by that synchronizer's flop
+# instead, so it keeps the input delays of a flop launch set above, and its
+# recovery and removal checks are timed.
+if { $::env(DESIGN_NAME) == "ckd_top" } {
+  set_false_path -from [get_ports rst_ni]
+}

@@ -1,0 +1,9 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+# floorplan
+# At 40% the core holds the RAM macros with their halos and leaves the
+# standard cells of a unit well under half of the remaining rows.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
