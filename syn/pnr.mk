@@ -20,4 +20,4 @@ $(addprefix pnr-,$(PNR_TOPS)): pnr-%: synth-check-flow synth-scripts
 	$(MAKE) --no-print-directory pnr-report-$*
 
 $(addprefix pnr-report-,$(PNR_TOPS)): pnr-report-%:
-	python3 syn/pnr_report.py $(PNR_DIR) $*
+	syn/pnr_report.py $(PNR_DIR) $*
