@@ -1,5 +1,6 @@
 PNR_TOPS  ?= ckd_dmrs ckd_cmd
 PNR_CORES ?= 4
+PNR_STAGE ?= finish
 PNR_DIR   := $(abspath $(BUILD))/pnr
 
 pnr_flow = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
@@ -20,4 +21,4 @@ $(addprefix pnr-,$(PNR_TOPS)): pnr-%: synth-check-flow synth-scripts
 	$(MAKE) --no-print-directory pnr-report-$*
 
 $(addprefix pnr-report-,$(PNR_TOPS)): pnr-report-%:
-	syn/pnr_report.py $(PNR_DIR) $*
+	syn/pnr_report.py $(PNR_DIR) $(PNR_STAGE) $*

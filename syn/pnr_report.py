@@ -42,9 +42,9 @@ def timing(path):
     return figures
 
 
-def power(path):
+def power(path, when):
     text = read(path)
-    section = match(r"^finish report_power\n-+\n((?:.*\n)*?)\n=+", text + "\n=", path).group(1)
+    section = match(rf"^{when} report_power\n-+\n((?:.*\n)*?)\n=+", text + "\n=", path).group(1)
     corners = {}
     for corner in ("WC", "BC"):
         block = match(rf"^Corner: {corner}\n((?:.*\n)*?)(?=^Corner: |\Z)", section, f"{path}, power").group(1)
@@ -62,25 +62,32 @@ def drc(path):
     return int(metrics[key])
 
 
-def summary(work, design):
+# The cts stage reads the reports written after clock tree synthesis, so that
+# a unit whose routing is still running can be read.
+def summary(work, design, stage):
     reports = work / "reports/asap7" / design / "base"
     logs = work / "logs/asap7" / design / "base"
     cts = timing(reports / "4_cts_timing.rpt")
-    final = timing(reports / "6_finish_timing.rpt")
-    violations = drc(logs / "5_2_route.json")
-    watts = power(reports / "6_finish.rpt")
+    if stage == "cts":
+        final = cts
+        violations = "not routed at this stage"
+        watts = power(reports / "4_cts_final.rpt", "cts final")
+    else:
+        final = timing(reports / "6_finish_timing.rpt")
+        violations = drc(logs / "5_2_route.json")
+        watts = power(reports / "6_finish.rpt", "finish")
 
     cells, cell_area, macros, macro_area, core_area, utilization = final["area"]
     lines = [
-        f"{design}",
+        f"{design}, after {stage}",
         f"  setup WC         worst {final['setup'][0]} ps, total {final['setup'][1]} ps",
         f"  hold BC          worst {final['hold']} ps",
         f"  worst setup      {final['setup WC']}",
         f"  worst hold       {final['hold BC']}",
     ]
-    for stage, figures in (("cts", cts), ("route", final)):
+    for when, figures in (("cts", cts), ("route", final))[:1 if stage == "cts" else 2]:
         for kind in ("recovery WC", "removal BC", "recovery BC", "removal WC"):
-            lines.append(f"  {kind:<12} {stage:<5} {figures[kind]}")
+            lines.append(f"  {kind:<12} {when:<5} {figures[kind]}")
     lines += [
         f"  routed DRC       {violations}",
         f"  utilization      {utilization} % of {core_area} um2",
@@ -94,12 +101,12 @@ def summary(work, design):
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: pnr_report.py WORK_HOME DESIGN...")
+    if len(sys.argv) < 4 or sys.argv[2] not in ("cts", "finish"):
+        sys.exit("usage: pnr_report.py WORK_HOME cts|finish DESIGN...")
     work = Path(sys.argv[1])
     try:
-        for design in sys.argv[2:]:
-            print(summary(work, design))
+        for design in sys.argv[3:]:
+            print(summary(work, design, sys.argv[2]))
     except (ReportError, ValueError, json.JSONDecodeError) as error:
         sys.exit(f"pnr_report: {error}")
 
