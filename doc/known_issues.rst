@@ -15,9 +15,23 @@ Features not built
    * - Feature
      - State
    * - Layout
-     - ``make pnr`` does not exist, so no figure after placement or routing
-       is known. The synthesis report leaves out the recovery and removal
-       checks of the synchronized reset.
+     - ``make pnr`` places and routes ckd_dmrs and ckd_cmd, the two units
+       under 45,000 cells, as tops of their own (doc/synthesis.rst, section
+       Layout). Their routed figures are not known yet. ckd_dmrs meets
+       setup, hold and the reset checks after clock tree synthesis and was
+       in detailed routing, and ckd_cmd was in placement, when this list was
+       written. The other units were not tried, because a run takes
+       several hours on the shared machine. By the peak memory of the
+       ckd_dmrs run (0.9 GB in global placement), the placement of the next
+       smallest unit, ckd_dma (67,448 cells), would fit in 20 GB.
+   * - Layout of ``ckd_top``
+     - ``ckd_top`` cannot be placed and routed on a 24 GB machine. The
+       ckd_dmrs run peaked at 1.1 GB in global routing for 32,000 cells,
+       so the 1.67 million cells and macros of ``ckd_top`` would need
+       about 55 GB by the same measure. Its timing is the whole-block figure of
+       ``make synth``, taken before placement with an unbuffered reset, so
+       the recovery and removal checks of the synchronized reset are timed
+       only in the unit layouts.
 
 Failing tests
 -------------

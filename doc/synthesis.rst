@@ -83,9 +83,11 @@ the same load that abc is given.
      - −20 ps
      - The hold time of the capture flop, with no wire delay credited.
 
-``rst_ni`` drives only the asynchronous clear of the two-flop reset
-synchronizer, whose release is retimed to ``clk``, so the port is declared a
-false path. This is the only timing exception. The synchronized reset is one
+In ``ckd_top``, ``rst_ni`` drives only the asynchronous clear of the
+two-flop reset synchronizer, whose release is retimed to ``clk``, so the port
+is declared a false path. This is the only timing exception. A unit's
+``rst_ni`` is the synchronizer's output in ``ckd_top``, so a unit run keeps
+the input delays above on it and times it. The synchronized reset is one
 unbuffered net until placement buffers it, so the synthesis report turns off
 recovery and removal checks and times data pins only. The layout flow checks
 them once the reset tree is built.
@@ -296,3 +298,137 @@ meets 2.78 ns:
      - ``u_wgt/u_build/u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build/g_lane[1].k1_q[23]$_DFFE_PP_/D``
 
 doc/known_issues.rst lists the size and timing work that is still open.
+
+Layout
+------
+
+``make pnr`` places and routes units of ``ckd_top`` as tops of their own
+with the stock OpenROAD flow for ASAP7, from synthesis through detailed
+routing and the flow's final report, in which OpenRCX extracts the routed
+parasitics. The run reads ``syn/pnr_config.mk``, which includes
+``syn/config.mk``, and the constraints of synthesis, so the netlist of a
+layout run is that of ``make synth SYNTH_TOPS=<unit>``. The target is in
+``syn/pnr.mk`` and every file the flow writes goes to ``build/pnr/``.
+``PNR_TOPS`` names the units (``ckd_dmrs ckd_cmd`` by default),
+``make pnr-<unit>`` runs one, and each run uses ``PNR_CORES`` threads (four
+by default). A unit takes one to several hours, depending on the load of the
+machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Value and reason
+   * - Floorplan
+     - A square core at 40% utilization (``CORE_UTILIZATION``) with a 2 µm
+       margin. The RAM macros take most of a unit's area, and at 40% the
+       standard cells fill between a fifth and a third of the rows left
+       beside the macros and their 2 µm halos.
+   * - Placement
+     - The platform's placement density of 0.60 and its pin layers (M4 and
+       M5). Pins and macros are placed by the flow.
+   * - Timing repair
+     - The flow's defaults, which repair every violating endpoint.
+   * - Reports
+     - ``syn/pnr_timing.tcl`` runs in the flow after clock tree synthesis
+       and after the final report.
+
+A unit's ``rst_ni`` is driven in ``ckd_top`` by the second flop of the reset
+synchronizer. In a unit run it is therefore an input with the delays of any
+other input (834 ps maximum and 50 ps minimum, the launch of an interconnect
+flop) and no false path. Before placement it is one net with a load on every
+flop of the unit and fails its recovery checks. The flow buffers it in
+placement, and its recovery and removal checks at every asynchronous set and
+clear pin are timed from the clock tree onwards.
+
+The input and output delays are set against the ideal clock, while the
+registers of a unit see the insertion delay of its clock tree (about 320 to
+380 ps at WC in ckd_dmrs). The 50 ps minimum input delay therefore leaves
+the short paths from the input ports short of hold at BC, and the flow
+inserts hold buffers on them after clock tree synthesis (5,259 in
+ckd_dmrs, most of them behind input ports). In ``ckd_top`` the launching flops see a
+clock tree of their own, so this is a margin of the unit constraints and not
+a property of the unit.
+
+The timing script writes ``4_cts_timing.rpt`` and ``6_finish_timing.rpt``
+to ``build/pnr/reports/asap7/<unit>/base/``. Each holds the standard cell
+count and area (fill, tap and decap cells left out), the macro count and
+area, the core area and utilization, the worst setup slack and total
+negative setup slack at WC and the worst hold slack at BC over the data
+pins, the worst setup and hold paths, and the worst recovery and removal
+paths from ``rst_ni`` at both corners. At the end of a run
+``syn/pnr_report.py`` prints per unit the figures of ``6_finish_timing.rpt``,
+the reset checks of both reports, the router's violation count from
+``5_2_route.json`` and the total power at each corner from the power section
+of the flow's ``6_finish.rpt``. The power is that of the flow's default
+switching activity. The script fails with a message if a report is missing
+or incomplete, a section is missing or a line does not parse.
+``make pnr-report-<unit>`` prints the summary of a finished run again, and
+``make pnr-report-<unit> PNR_STAGE=cts`` prints the figures after clock tree
+synthesis (timing, area and power of ``4_cts_final.rpt``) while the routing
+is still running.
+
+``ckd_top`` is not placed and routed. The ckd_dmrs run peaked at 1.1 GB in
+global routing for 32,000 cells, so the 1.67 million cells and macros of
+``ckd_top`` would need about 55 GB by the same measure, more than twice the
+24 GB of the build machines. The timing of the whole block is the synthesis
+figure above.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures below come from ``make pnr`` runs of the present RTL at 2.78 ns,
+as printed by ``make pnr-report-<unit>``. The slacks are those of the data
+pins, and the reset checks are those from ``rst_ni`` to the asynchronous set
+and clear pins. Cells are standard cells without fill, tap and decap cells.
+
+.. list-table:: Units after layout (``make pnr``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - ckd_dmrs
+     - ckd_cmd
+   * - Stage reached
+     - clock tree (routing running)
+     - placement (running)
+   * - Setup WNS at WC
+     - 1,085.4 ps
+     - not reached
+   * - Setup TNS at WC
+     - 0.0 ps
+     - not reached
+   * - Hold WNS at BC
+     - 0.0 ps
+     - not reached
+   * - Reset recovery at WC (BC)
+     - 1,699.2 ps (1,861.5 ps)
+     - not reached
+   * - Reset removal at BC (WC)
+     - 1.2 ps (71.9 ps)
+     - not reached
+   * - Routed DRC violations
+     - not reached
+     - not reached
+   * - Utilization of the core
+     - 42.0% of 21,764.5 µm²
+     - not reached
+   * - Cells
+     - 31,858, 3,557.8 µm²
+     - not reached
+   * - Macros
+     - 2, 5,586.0 µm²
+     - 3, 3,463.3 µm²
+   * - Total power at WC (BC)
+     - 5.77 mW (8.14 mW)
+     - not reached
+
+ckd_dmrs meets setup, hold and the reset checks after clock tree synthesis.
+Its global route has no overflow, and after global routing its worst setup
+slack is 877.4 ps (``5_global_route.rpt``). The pin access step of the
+router took 41 minutes on the loaded machine before global routing and is
+run again before detailed routing. The routed figures of both units are not
+yet known. ckd_cmd fails its reset recovery checks by 300.4 ps after
+floorplanning, where ``rst_ni`` is still one net with 740 loads, and is
+timed again once the flow has buffered it.
