@@ -1,0 +1,15 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+# floorplan
+# At 40% the core holds the RAM macros with their halos and leaves the
+# standard cells of a unit well under half of the remaining rows.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+
+export PRE_CTS_TCL = $(CKD_SYN_DIR)/pnr_cts.tcl
+
+# timing of the data pins and of the synchronized reset, per corner
+export POST_CTS_TCL = $(CKD_SYN_DIR)/pnr_timing.tcl
+export POST_FINAL_REPORT_TCL = $(CKD_SYN_DIR)/pnr_timing.tcl
