@@ -2488,7 +2488,9 @@ Not yet run or written
 
 ``make coverage`` measures the top-level tests only, and the unit benches
 are not in its figures. The top-level proofs
-are undecided apart from 5 of the 22 gate assertions (see Formal proofs). The accuracy sweeps use only the two channels of
+prove 17 of the 22 gate assertions unbounded and leave the other five and
+the completion bound undecided (see Formal proofs). The accuracy sweeps use
+only the two channels of
 ``dv/tests/cases/accuracy``. The four-layer 64QAM points keep a raw bit error
 rate of 1 % to 3 % on most layers even at 30 dB, so the four-layer bits under
 the sign agreement limit come mostly from the QPSK and 16QAM points.
