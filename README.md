@@ -59,16 +59,19 @@ whole design into Yosys and fails on a latch, a combinational loop or an
 undriven or multiply driven net. `test` installs the Python packages the model
 imports (py3gpp, pytest) into a virtual environment under build/, runs the
 model's own tests, every unit bench, the top-level testbench on the model's
-cases and the directed tests, the same tests again on a coverage build checked
-against the coverage targets, the use case 2 accuracy cases at a reduced size,
-the SymbiYosys proofs that pass in a few minutes (ckd_dmrs, ckd_dma, ckd_cmd
-and the top-level gate assertions that the invariants prove), the top-level
-proof harness under Verilator and every mutant. `make formal` runs every
-proof, `make mutants` the mutants alone and `make accuracy` the
+cases and the directed tests, every model case again under two seeds of random
+initial values, the same tests again on a coverage build checked against the
+coverage targets of the whole RTL and of each unit, the use case 2 accuracy
+cases at a reduced size, the SymbiYosys proofs that pass in a few minutes
+(ckd_dmrs, ckd_dma, ckd_cmd, the gate lemmas of ckd_ls, ckd_fint, ckd_dmrs and
+ckd_dma_gather, and the top-level gate assertions that the invariants prove),
+the top-level proof harness under Verilator and every mutant. `make formal`
+runs every proof, `make mutants` the mutants alone and `make accuracy` the
 full accuracy sweep, as doc/verification.rst describes. `make synth` runs the
-OpenROAD flow's synthesis for ASAP7 (doc/synthesis.rst). The tools are those of the rtl-flow machine
-image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible and
-Python 3.11 with NumPy.
+OpenROAD flow's synthesis for ASAP7 and `make pnr` its layout of ckd_dmrs and
+ckd_cmd (doc/synthesis.rst). The tools are those of the rtl-flow machine
+image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy,
+OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 
 ## Features
 
