@@ -20,6 +20,8 @@ module ckd_ram_sp
     int unsigned tail;
   } layout_t;
 
+  // elaboration evaluates the layout functions into parameters, so they never run in simulation
+  // verilator coverage_off
   function automatic longint unsigned tiles(ram_macro_t macro, int unsigned words,
                                             int unsigned width);
     longint unsigned depth;
@@ -76,6 +78,7 @@ module ckd_ram_sp
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   if (Words < 2) begin : g_words_check
     $error("ckd_ram_sp needs at least two words");
