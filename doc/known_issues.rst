@@ -53,9 +53,11 @@ Failing tests
        4 min 23 s at 13.2 GB resident (a 9 GB limit ended the same way after
        2 min 47 s). abc signal correspondence ahead of bmc3 had not finished
        after 24 min (7 GB limit), and abc pdr ended at its 1,200 s limit at
-       frame 46 (3.5 GB limit, 0.55 GB peak). Three of the six phase bounds
-       (pass 2, the solves and detection) are traced maxima, not derived
-       from the RTL, and no bound per phase has been proven.
+       frame 46 (3.5 GB limit, 0.55 GB peak). The six phase bounds sum to
+       1,064 cycles. Those of pass 2, the solves and detection are derived
+       from the RTL, but the solves and detection take a few fixed latencies
+       from a trace, pass 2 relies on pass 1 ending before it starts, which
+       is traced, and no bound per phase has been proven.
 
 Missed targets
 --------------

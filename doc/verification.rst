@@ -562,8 +562,7 @@ of memory or stopped is counted as undecided.
 Neither of the two routes that could decide the property within the machine's
 memory has been built. A bound per phase, each proven unbounded with a counter
 that starts with its phase, needs the invariants that make each phase's bound
-inductive and a derived bound for every phase, and three phases are not
-derived (see below). A smaller deciding model was tried only through abc's
+inductive. The phase bounds are derived below, but none is proven. A smaller deciding model was tried only through abc's
 own reductions (task reduced). The cut already frees every memory read and
 product that does not steer the job, and the queue and both rings have two
 entries, so a smaller model needs units of the datapath replaced by
@@ -579,21 +578,25 @@ Phases of the job
 The bound comes from the phases of the job below, for the heaviest descriptors
 of the harness (up to four DMRS positions or two double-symbol positions, up
 to 14 data symbols, 256QAM, data on the DMRS symbols) with every wait at its
-limit. The first row and the record depend only on the wait limit and are
-reached in every traced run with every wait at its limit, and the second is
-fixed from reset. The middle three are the largest figure of each phase over
-120 traced runs of the harness simulation (40 descriptors, with every wait at
-its limit, with random waits and with none), each taken from a different job,
-so their sum is larger than any one job. The traces came from a build of that
-simulation with waveform output, which no make target runs. The job that ran
-longest took 942 cycles (``make -C dv/formal/top sim``). The bound adds 86
-cycles (8%) to the sum of 1,014. The three middle rows have not been derived
-from the RTL. A derivation needs, for the one-PRB job at the wait limit, the
-pipeline depths and stalls of ckd_ls, ckd_fint, ckd_tint and ckd_cov for pass
-2, the build, LDL, substitution and output stages of ckd_wgt with their
-28-cycle and 32-cycle frames for the solves, and ckd_eq, ckd_llr, the packer and
-the LLR bursts of ckd_dma for detection. Because three rows are measured and
-not derived, only a decided proof can confirm the bound.
+limit of 2 cycles. At that limit the memory model takes an AR or AW handshake
+at most 2 cycles after the channel is free, returns each read beat at most 4
+cycles after the handshake or the beat before, takes each W beat at most 3
+cycles after the one before and answers the last W beat in the next cycle.
+One read burst and one write burst are served at a time, so the next AR
+handshake of a queued burst follows the last beat of the one before by at most
+3 cycles.
+
+The first row and the record depend only on the wait limit and are reached in
+every traced run with every wait at its limit, and the second is fixed from
+reset. The middle three are derived from the RTL in the tables that follow,
+from pipeline depths, frame lengths, FIFO and buffer sizes and the wait limit.
+A few fixed latencies, of paths with no stall input at that point, were taken
+from a trace and not counted stage by stage: the drain of ckd_tint, the finish
+of ckd_cov, the two responses of the solve, the column write of ckd_fint and
+the report read of ckd_llr. The weights and detection rows are therefore
+partly traced. The derivation of pass 2 takes from the second row that pass 1 has ended
+before pass 2 starts, which is traced and not derived. The bound adds 36
+cycles (3.4%) to the sum of 1,064.
 
 .. list-table::
    :header-rows: 1
@@ -605,7 +608,7 @@ not derived, only a decided proof can confirm the bound.
    * - doorbell to the job's start
      - 52
      - one 8-beat descriptor burst whose address waits at most 2 cycles and
-       whose beats take at most 3 cycles each, then the queue load (10) and
+       whose beats take at most 4 cycles each, then the queue load (10) and
        the decode (3)
    * - start to the first gather of pass 2
      - 294
@@ -615,21 +618,191 @@ not derived, only a decided proof can confirm the bound.
        doorbell in every run; pass 1 has ended by then (at most 179 cycles
        after the doorbell in the traced runs)
    * - pass 2, to the last channel estimate
-     - 107
-     - traced maximum
+     - 112
+     - derived: four segments read at the wait limit, the DMRS preparation
+       of each position, ckd_ls and the tail of ckd_fint
    * - weights, to the last segment header
-     - 326
-     - traced maximum, four one-PRB solves
+     - 336
+     - derived, partly traced: four solves through the 28-cycle and
+       32-cycle frames of ckd_wgt, the last one held for the weight bank
+       that ckd_eq releases
    * - detection, to the last LLR write response and the report
-     - 222
-     - traced maximum
+     - 257
+     - derived, partly traced: 168 REs through ckd_eq, the report, the
+       packer and the last two LLR bursts
    * - record
      - 13
      - flush, finish and build, then an AW handshake and two W beats of at
        most 3 cycles each, and the write response
    * - sum
-     - 1,014
+     - 1,064
      -
+
+The derived figures were checked against the harness simulation with every
+wait at its limit, run once on each of the 7,112 descriptors of its sweep
+(every DMRS configuration with 256QAM, the widest symbol stride and grid rows
+placed across a 4 KB boundary). The largest figures were 112 cycles for pass
+2, 329 for the weights and 245 for detection, each within its derived bound.
+The run used a build of that simulation with phase monitors, which no make
+target runs.
+
+Pass 2
+^^^^^^
+
+Pass 2 runs from the cycle in which ckd_cmd_seq loads the first gather of
+pass 2 to the transfer of the channel estimate marked ``last_of_est`` into
+ckd_tint. Its four segments of 12 REs (one per position, or two per
+double-symbol position) are read as spans of at most 3 beats, and a span that
+crosses a 16-beat boundary is split, so the pass reads at most 12 beats in 8
+bursts. The lane buffer (64 beats) and the segment FIFO (16) hold the whole
+pass, so the reads never wait for ckd_ls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Stage
+     - Cycles
+     - Source
+   * - gather command to the first AR handshake
+     - 12
+     - command register, gather stages a to e, span FIFO, lane cursor, burst
+       register and AR register (ckd_cmd_seq, ckd_dma_gather, ckd_dma_lanes,
+       ckd_dma_read), then 2 cycles of wait
+   * - the 8 bursts
+     - 69
+     - 12 beats of 4 cycles and 7 gaps of 3 cycles between bursts; the next
+       burst is queued in the AR register while one is in flight
+       (``MaxReads`` 2)
+   * - last beat to the last RE taken by ckd_ls
+     - 10
+     - read register, buffer write and read, head register, then at most 8
+       REs of the beat at one per cycle
+   * - last RE to ``last_of_est``
+     - 21
+     - 9 stages and the emit register of ckd_ls and its skid (11), the LS
+       input register of ckd_fint (1), then the zero pushes up to the one
+       that opens the last estimate's column (4 in type 2, where the first
+       zero push opens none, 3 in type 1), and that column's issue,
+       product, two adder-tree stages and output register (5)
+   * - sum
+     - 112
+     -
+
+The DMRS pilots do not lengthen the pass. ckd_dmrs prepares one position at a
+time, 21 cycles from taking a command (c_init 3, jump 15, done and ready
+flags 3), and hands each position over once the one before has been emitted;
+its first pilot reaches ckd_ls 3 cycles after the hand-over. The first two
+positions are prepared before pass 2 starts. Segment 0 is read by cycle 27
+and taken by cycle 37, so positions 1, 2 and 3 are handed over by cycles 35,
+56 and 77, and the last RE is taken by cycle 91, the same cycle that the reads
+allow. ckd_ls does not stall on its outputs, because ckd_fint spends at most
+9 cycles per position on its LS values and 3 zero pushes while ckd_ls takes 12
+REs, and the residual buffer of ckd_fint holds 128 entries. Every figure
+counts from the first gather of pass 2.
+
+Weights
+^^^^^^^
+
+The weights phase runs from ``last_of_est`` to the transfer of the last
+segment header into ckd_eq. One PRB gives one solve per segment, and a job
+has one segment per position with data. Each solve passes the build (a load
+cycle and 23 steps), three LDL frames of 28 cycles, two substitution frames of
+32 cycles and the output stage (14 steps from its load, the done flag, 3 more
+cycles while ckd_eq writes the four layer words, and the header). A stage
+takes a new solve only at its own frame end, and the substitution frame is the
+longest, so the solves leave 32 cycles apart. The build (25 cycles per solve)
+and the LDL frames (28) keep ahead of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Stage
+     - Cycles
+     - Source
+   * - ``last_of_est`` to the first response pair
+     - 42
+     - the later of ckd_tint (drain of 18 cycles plus one sweep cycle per
+       position, then 13 for the response) and ckd_cov (the last residual
+       at most 16 cycles after ``last_of_est``, 11 to finish the statistics,
+       15 for the response)
+   * - first solve, build to header
+     - 191
+     - build 24, LDL 84, substitution 64, output 19 (ckd_wgt_build,
+       ckd_wgt_ldl, ckd_wgt_subst, ckd_wgt_out)
+   * - three more solves, to the last header
+     - 103
+     - 96 at one substitution frame each, but the fourth solve uses the weight
+       bank of the second and waits for ckd_eq to release it: the data of
+       segments 1 and 2 (at most 7 symbols) enter ckd_eq one RE per cycle
+       from the first header (84), the release leaves the 11-stage pipeline
+       (13) and the output stage then takes 6 cycles to its header
+   * - sum
+     - 336
+     -
+
+The last column of the last position is written at most 3 cycles after
+``last_of_est``, and the residuals that wait for it (at most 12, or 24 for a
+double-symbol position) then leave ckd_fint one per cycle through its two
+output stages, which gives the 16 cycles above. The third solve waits for
+segment 1 (at most 5 symbols), which puts its header at most 79 cycles after
+the first and the fourth's at most 98, both earlier than the bank release
+allows. The other position counts are shorter. Three positions give at most 42
++ 191 + 91 (the third solve waits for segment 1, at most 6 symbols), and one
+or two positions, double-symbol ones included, give at most 54 + 191 + 32,
+because the last residual of a double-symbol position comes at most 28 cycles
+after ``last_of_est``. ckd_eq never waits for the data reads here, because
+the data gathers start at ``last_of_est`` and 7 symbols are read within 138
+cycles, long before the first header. The LLR writes do not stall
+ckd_eq either, as shown under Detection.
+
+Detection
+^^^^^^^^^
+
+Detection runs from the last segment header to the cycle in which ckd_cmd_seq
+has both the write response of the last LLR burst and the report. The
+heaviest case is a job with one position and 14 data symbols, whose 168 REs
+all enter ckd_eq after the header. With more positions, at most 9 symbols
+remain after the last header. ckd_eq takes one RE per cycle. Its data are
+always read in time. The reads start at ``last_of_est``, at least 223 cycles
+before the header, and return a symbol every 18 cycles at most, so with 12
+cycles per symbol in ckd_eq they stay ahead for more than 30 symbols. The LLR writes keep up as well: at 256QAM
+a beat fills every 4 cycles or more slowly, a 16-beat burst takes at most 52
+cycles on the bus, and the 32-beat stream buffer never rises to its limit of
+28 beats, so ckd_dma_pack always has room.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Stage
+     - Cycles
+     - Source
+   * - header to the last RE taken by ckd_eq
+     - 168
+     - 14 symbols of 12 REs, one per cycle from the cycle after the header
+   * - last RE to the last transfer into ckd_llr
+     - 22
+     - the 11 stages and output skid of ckd_eq, then the eight steps in which
+       the report of ckd_llr reads the job's sums before it takes the last
+       transfer (traced)
+   * - last transfer to the end of packing
+     - 11
+     - the 6 stages and skid of ckd_llr, the packer's placing register and
+       its flush (ckd_llr, ckd_dma_pack; traced)
+   * - end of packing to the commit
+     - 56
+     - the full burst issued with the beat before the last can still hold
+       the bus for 52 cycles (AW 3, 16 W beats of 3, the response); the last
+       burst then takes an AW handshake, its W beats and the response, and
+       the response reaches ckd_cmd_seq 3 cycles later
+   * - sum
+     - 257
+     -
+
+The report is taken 7 cycles after the last transfer into ckd_llr, before
+the commit, so it does not lengthen the phase.
 
 Gate proof
 ~~~~~~~~~~
