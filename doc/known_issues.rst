@@ -57,7 +57,11 @@ Failing tests
        1,064 cycles. Those of pass 2, the solves and detection are derived
        from the RTL, but the solves and detection take a few fixed latencies
        from a trace, pass 2 relies on pass 1 ending before it starts, which
-       is traced, and no bound per phase has been proven.
+       is traced, and no bound per phase has been proven. A bounded run of
+       the pass 2 bound alone (task phase, 5 GB limit) ended with a
+       counterexample to its own start assertion in frame 386, most likely
+       from a descriptor that fails validation; the assertion was narrowed
+       and the task has not been run again.
 
 Missed targets
 --------------

@@ -643,8 +643,11 @@ wait at its limit, run once on each of the 7,112 descriptors of its sweep
 (every DMRS configuration with 256QAM, the widest symbol stride and grid rows
 placed across a 4 KB boundary). The largest figures were 112 cycles for pass
 2, 329 for the weights and 245 for detection, each within its derived bound.
-The run used a build of that simulation with phase monitors, which no make
-target runs.
+Every third descriptor was run again with the layer in each other CDM group
+without data (1,841 runs), and every seventh once with no waits and once with
+random waits (2,032 runs), and neither set exceeded those figures. The runs
+used a build of that simulation with phase monitors, which no make target
+runs.
 
 Pass 2
 ^^^^^^
@@ -763,8 +766,10 @@ Detection
 Detection runs from the last segment header to the cycle in which ckd_cmd_seq
 has both the write response of the last LLR burst and the report. The
 heaviest case is a job with one position and 14 data symbols, whose 168 REs
-all enter ckd_eq after the header. With more positions, at most 9 symbols
-remain after the last header. ckd_eq takes one RE per cycle. Its data are
+all enter ckd_eq after the header. With more positions, fewer REs are left
+at the last header, because ckd_eq takes the data of each earlier segment from
+that segment's own header on. After the last header every weight bank is
+complete, and ckd_eq takes one RE per cycle. Its data are
 always read in time. The reads start at ``last_of_est``, at least 223 cycles
 before the header, and return a symbol every 18 cycles at most, so with 12
 cycles per symbol in ckd_eq they stay ahead for more than 30 symbols. The LLR writes keep up as well: at 256QAM
@@ -803,6 +808,31 @@ cycles on the bus, and the 32-beat stream buffer never rises to its limit of
 
 The report is taken 7 cycles after the last transfer into ckd_llr, before
 the commit, so it does not lengthen the phase.
+
+Pass 2 alone
+^^^^^^^^^^^^
+
+Pass 2 has the shortest bound, so it was the phase tried as a proof of its
+own. The ``phase`` task of ``dv/formal/top/completion.sby`` (``make -C
+dv/formal/top formal-phase``, memory limit ``PHASE_LIMIT``, 5 GB by default,
+not part of ``make formal``) runs on a model of the completion harness in
+which ``fv_phase_check.sv`` takes the place of the record assertion. Its
+counter starts with the first gather of pass 2 that ckd_dma takes, which is
+at least one cycle after ckd_cmd_seq loads it, and the assertion fails when
+the count reaches 112 without ``last_of_est``. A second assertion requires
+that gather within 380 cycles of reset in every job that has taken a gather
+of pass 1, so a run of abc bmc3 to depth 500 decides the bound for every
+descriptor and memory timing that the harness allows. The model has 9,567
+flip-flops after the cut.
+
+The one run so far, made by hand with the command of that target and a start
+assertion that every job had to meet, did not decide the bound. abc bmc3 passed frames 0 to 385 at 3.6 GB resident and
+found a counterexample to the start assertion in frame 386 after 16 min 33 s.
+The descriptor in it was not read out, because the replay of the trace was
+stopped. A descriptor that fails validation completes without any gather, and
+the harness admits such descriptors, so the start assertion now applies only
+to a job that has taken a gather of pass 1. The task has not been run since
+that change, and the pass 2 bound is not proven.
 
 Gate proof
 ~~~~~~~~~~

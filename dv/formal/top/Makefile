@@ -8,6 +8,9 @@ gate_SOURCES       := fv_gate_check.sv fv_gate_bind.sv
 gate_PARAMS        := -G Completion=0 -G MaxPrbs=2
 completion_SOURCES :=
 completion_PARAMS  := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G Bound=1100
+# pass 2 alone, with the record assertion left out of the model
+phase_SOURCES      := fv_phase_check.sv fv_phase_bind.sv
+phase_PARAMS       := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G RecordCheck=0
 
 PROOFS ?= inv gate completion
 
@@ -17,7 +20,7 @@ PROOFS ?= inv gate completion
 GATE_ASSERTIONS ?= grid_est pilot slope ls resid resid_est chan
 GATE_JOBS ?= 2
 
-.PHONY: formal formal-gate formal-completion formal-undefined formal-inv sim clean
+.PHONY: formal formal-gate formal-completion formal-phase formal-undefined formal-inv sim clean
 
 # a failing proof does not stop the others
 formal:
@@ -75,13 +78,30 @@ formal-completion: $(BUILD)/completion_cut.il
 	  exit 1; \
 	fi
 
+# pass 2 alone, under its own limit; not part of make formal
+PHASE_LIMIT ?= 5000000000
+$(BUILD)/phase_cut.il: cut_completion.ys
+formal-phase: $(BUILD)/phase_cut.il
+	@start=$$(date +%s); \
+	prlimit --as=$(PHASE_LIMIT) sby -f -d $(BUILD)/phase completion.sby phase \
+	  > $(BUILD)/phase.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	frame=$$(sed -n 's/.*engine_0: *\([0-9]*\) [:+] .*/\1/p' $(BUILD)/phase.log | sort -n | tail -1); \
+	if grep -q "DONE (PASS" $(BUILD)/phase.log; then \
+	  echo "PASS: top phase, pass 2 to depth 500, $${seconds} s"; \
+	else \
+	  done_status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/phase.log); \
+	  echo "FAIL: top phase, $${done_status:-no result}, last frame $${frame:-none}, $${seconds} s (see $(BUILD)/phase.log)"; \
+	  exit 1; \
+	fi
+
 # flip-flop bits of the completion model with neither reset nor initial value, by instance
 formal-undefined: $(BUILD)/completion_cut.il list_undefined.py
 	yosys -q -p "read_rtlil $<; write_json $(BUILD)/completion_cut.json"
 	python3 list_undefined.py $(BUILD)/completion_cut.json $(BUILD)/completion_undefined.txt
 
 # elaborate once per model; clock gates become enables so that one clock drives the model
-MODELS  := gate completion gate_inv
+MODELS  := gate completion gate_inv phase
 HARNESS := $(wildcard *.sv)
 
 $(MODELS:%=$(BUILD)/%.il): $(BUILD)/%.il: $(HARNESS) $(RTL) declock_memory.py Makefile

@@ -6,11 +6,14 @@
 # A run that ends at its timeout or out of memory is undecided and fails.
 # cover: the shortest job that the assumptions admit, run by hand from this directory with
 # sby -f -d ../../../build/formal_top/top_completion_cover completion.sby cover
+# phase: pass 2 alone on its own model (fv_phase_check.sv), whose start is bounded as well, so
+# that a run to 380 + 112 steps and a few to spare decides it
 [tasks]
 bmc: default
 reduced
 pdr
 cover
+phase
 
 [options]
 bmc: mode bmc
@@ -23,15 +26,21 @@ pdr: mode prove
 pdr: timeout 1200
 cover: mode cover
 cover: depth 80
+phase: mode bmc
+phase: depth 500
+phase: timeout 1800
 
 [engines]
 bmc: abc bmc3
 reduced: abc print_stats; scorr; print_stats; dc2; print_stats; bmc3
 pdr: abc pdr
 cover: smtbmc yices
+phase: abc bmc3
 
 [script]
-read_rtlil completion_cut.il
+~phase: read_rtlil completion_cut.il
+phase: read_rtlil phase_cut.il
 
 [files]
-completion_cut.il ../../../build/formal_top/completion_cut.il
+~phase: completion_cut.il ../../../build/formal_top/completion_cut.il
+phase: phase_cut.il ../../../build/formal_top/phase_cut.il

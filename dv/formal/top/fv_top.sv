@@ -5,7 +5,8 @@ module fv_top
     parameter int unsigned MaxPrbs = 2,
     parameter bit Completion = 1'b0,
     parameter int unsigned MaxWait = 2,
-    parameter int unsigned Bound = 1000
+    parameter int unsigned Bound = 1000,
+    parameter bit RecordCheck = 1'b1
 ) (
     input logic clk_i,
 
@@ -191,7 +192,7 @@ module fv_top
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_n && Completion) begin
+    if (rst_n && Completion && RecordCheck) begin
       record_in_bound :
       assert (!counting_q || count_q != CountWidth'(Bound) || record_seen_q || record_written);
       record_reached : cover (record_seen_q);
