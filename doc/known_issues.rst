@@ -178,10 +178,6 @@ Missed targets
   flip-flops. Going further needs a transform that reads several samples of a
   symbol from RAM per cycle instead of a delay-feedback chain.
 
-* Coverage of lines and branches per unit (``make coverage``). The RTL as a
-  whole reaches COVLINE % of its line points and COVBRANCH % of its branch
-  points.
-  doc/verification.rst lists them with the other low figures.
 * Verilator 5.052 never counts the taken arm of an ``if`` whose body is a
   ``return`` inside a function, so such a clamp reads as missed however
   often it acts. ckd_llr wrote its clamps that way and reached 89.6 % of

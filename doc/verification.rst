@@ -2509,28 +2509,28 @@ bins, because Verilator ignores ``binsof``.
      - 99.6 % (255)
      - 100.0 % (250)
    * - ckd_dma
-     - 100.0 % (181)
-     - 100.0 % (192)
+     - 100.0 % (190)
+     - 100.0 % (202)
    * - ckd_dmrs
      - 100.0 % (78)
      - 100.0 % (94)
    * - ckd_ls
-     - 98.5 % (65)
-     - 97.8 % (92)
+     - 98.6 % (69)
+     - 98.0 % (98)
    * - ckd_fint
-     - 97.3 % (149)
-     - 95.3 % (190)
+     - 98.6 % (147)
+     - 95.7 % (184)
    * - ckd_tint
-     - 100.0 % (66)
+     - 100.0 % (67)
      - 100.0 % (96)
    * - ckd_cov
      - 95.2 % (104)
      - 97.8 % (134)
    * - ckd_wgt
-     - 97.8 % (320)
-     - 93.4 % (316)
+     - 97.8 % (324)
+     - 93.8 % (320)
    * - ckd_eq
-     - 100.0 % (77)
+     - 100.0 % (80)
      - 92.1 % (126)
    * - ckd_tdec
      - 91.2 % (445)
@@ -2539,13 +2539,16 @@ bins, because Verilator ignores ``binsof``.
      - 100.0 % (119)
      - 96.7 % (122)
    * - leaf library
-     - LIBLINE
-     - LIBBRANCH
+     - 94.7 % (321)
+     - 95.6 % (456)
    * - all RTL
-     - ALLLINE
-     - ALLBRANCH
+     - 96.7 % (2,200)
+     - 95.8 % (2,530)
 
-COVRUN
+The figures are those of ``make coverage`` on a clean clone of the present
+design, in which all 81 top-level tests passed and every unit met the 90 %
+check. The layout functions of ``ckd_ram_sp`` run only at elaboration and are
+kept out of line coverage with a reason at the pragma.
 The functional groups have 208 bins, and 206 are hit. The two bins left are
 the abort in the solves without ckd_llr, alone and with a read burst in
 flight, and they are waived. ckd_llr opens when estimation ends, together
@@ -2553,9 +2556,8 @@ with ckd_wgt, so the enables never show the solves without ckd_llr.
 The ``abort_in_flight`` test still aborts during the solves, placed by the
 ckd_wgt counter, and ``abort_cg`` counts those aborts as aborts in detection.
 
-The whole RTL meets the 90 % of lines and branches, but ckd_cmd and ckd_llr
-do not, so ``make coverage`` fails on its per-unit check until tests or
-waivers reach them. Units below 90 %, and other low figures, with what the
+The whole RTL and every unit meet the 90 % of lines and branches. The units
+that were below it, and other low figures, are listed below with what the
 tests leave out. The RTL is not read by the
 verification, so the points are named by their file, and
 ``build/cov/annotated`` shows them in the source.
@@ -2591,7 +2593,8 @@ Toggle coverage was measured once on the present RTL with ``make coverage
 COV_TOGGLE=1``. Its build took 21 minutes, its 81 tests 18 minutes and the
 merge of their databases (4.1 GB) 11 minutes, 48 minutes in all at a load of
 about 30 on eight cores. Its line and branch figures are those of the table
-above, and its per-unit check failed on the same two units. Of the 100,080
+above on the RTL of that time, and its per-unit check failed on ckd_cmd
+and ckd_llr, which were below 90 % before the changes described above. Of the 100,080
 toggle points that ckd_dmrs leaves unhit, 99,980 lie in the nets
 ``g_table[].g_stage[]`` of ckd_dmrs_jump (``x1_once``, ``x1_twice``,
 ``x2_once`` and ``x2_twice``), which by their names hold the stage tables
@@ -2680,7 +2683,7 @@ Results
      - 32 cycles
      - ``make unit-test``, ``dv/unit/wgt``
    * - RTL line and branch coverage of the top-level tests (target 90 %)
-     - COVRESULT
+     - 96.7 % and 95.8 %; every unit at or above 90 %
      - ``make coverage``
    * - Functional cover points of the top-level tests
      - 206 of 208 bins
