@@ -17,18 +17,20 @@ Features not built
    * - Layout
      - ``make pnr`` places and routes ckd_dmrs and ckd_cmd, the two units
        under 45,000 cells, as tops of their own (doc/synthesis.rst, section
-       Layout). Their routed figures are not known yet. ckd_dmrs meets
-       setup, hold and the reset checks after clock tree synthesis and was
-       in detailed routing, and ckd_cmd was in placement, when this list was
-       written. The other units were not tried, because a run takes
-       several hours on the shared machine. By the peak memory of the
-       ckd_dmrs run (0.9 GB in global placement), the placement of the next
-       smallest unit, ckd_dma (67,448 cells), would fit in 20 GB.
+       Layout). No routed figure is known yet. ckd_dmrs meets setup, hold
+       and the reset checks after clock tree synthesis and was in detailed
+       routing when this list was written. ckd_cmd stops in clock tree
+       synthesis (see Missed targets). The other units were not tried,
+       because a run takes several hours on the shared machine. The ckd_dmrs
+       run peaked at 0.9 GB in global placement and at more than 11 GB in
+       detailed routing, so the placement of the next smallest unit, ckd_dma
+       (67,448 cells), would fit in 20 GB but its detailed routing would
+       not, by the same measure.
    * - Layout of ``ckd_top``
      - ``ckd_top`` cannot be placed and routed on a 24 GB machine. The
-       ckd_dmrs run peaked at 1.1 GB in global routing for 32,000 cells,
-       so the 1.67 million cells and macros of ``ckd_top`` would need
-       about 55 GB by the same measure. Its timing is the whole-block figure of
+       detailed routing of ckd_dmrs took more than 11 GB for 32,000 cells,
+       so the 1.67 million cells and macros of ``ckd_top`` would need more
+       than 500 GB by the same measure. Its timing is the whole-block figure of
        ``make synth``, taken before placement with an unbuffered reset, so
        the recovery and removal checks of the synchronized reset are timed
        only in the unit layouts.
@@ -97,6 +99,17 @@ Missed targets
   output an ideal network in the report script did not change the timing in
   OpenSTA and was reverted. The next step is a bench reset that falls after
   time zero, or the request held low by a flop that the reset clears.
+* Layout of ckd_cmd (``make pnr-ckd_cmd``): the run stops in clock tree
+  synthesis. Hold repair at BC needs more than 8,066 buffers, the resizer's
+  limit of 20% of the instances, because the minimum input delays are set
+  against the ideal clock and the unit's registers see the insertion delay
+  of its own clock tree, so every short path from an input port falls short
+  of hold. With the limit raised to 40% (``syn/pnr_cts.tcl``) hold is met
+  with 12,372 buffers, and detailed placement then fails to place 73 of them
+  (DPL-0036). The best figure is 816.4 ps of worst setup and recovery slack
+  after placement, with ideal clocks. The next step is a minimum input delay
+  that includes the insertion delay of the clock tree at the launching
+  flops in ``ckd_top``.
 * ckd_ls (115,159 cells) and ckd_cov (162,057 cells) keep the multipliers
   that one RE per cycle needs. In pass 2 of use case 1 every RE carries the
   pilots of two layers on four antennas and every RE is a residual RE, so

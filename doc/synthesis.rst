@@ -329,7 +329,11 @@ machine.
      - The platform's placement density of 0.60 and its pin layers (M4 and
        M5). Pins and macros are placed by the flow.
    * - Timing repair
-     - The flow's defaults, which repair every violating endpoint.
+     - The flow's defaults, which repair every violating endpoint, except
+       that hold repair after clock tree synthesis may add buffers up to 40%
+       of the instances (``syn/pnr_cts.tcl``) instead of 20%. The first
+       ckd_cmd run stopped at the 20% limit with 8,066 hold buffers
+       inserted.
    * - Reports
      - ``syn/pnr_timing.tcl`` runs in the flow after clock tree synthesis
        and after the final report.
@@ -369,9 +373,9 @@ or incomplete, a section is missing or a line does not parse.
 synthesis (timing, area and power of ``4_cts_final.rpt``) while the routing
 is still running.
 
-``ckd_top`` is not placed and routed. The ckd_dmrs run peaked at 1.1 GB in
-global routing for 32,000 cells, so the 1.67 million cells and macros of
-``ckd_top`` would need about 55 GB by the same measure, more than twice the
+``ckd_top`` is not placed and routed. The detailed routing of ckd_dmrs took
+more than 11 GB for 32,000 cells, so the 1.67 million cells and macros of
+``ckd_top`` would need more than 500 GB by the same measure, against the
 24 GB of the build machines. The timing of the whole block is the synthesis
 figure above.
 
@@ -390,45 +394,51 @@ and clear pins. Cells are standard cells without fill, tap and decap cells.
    * - Figure
      - ckd_dmrs
      - ckd_cmd
-   * - Stage reached
-     - clock tree (routing running)
-     - placement (running)
+   * - Stage of the figures
+     - clock tree
+     - placement
    * - Setup WNS at WC
      - 1,085.4 ps
-     - not reached
+     - 816.4 ps (with recovery, both corners)
    * - Setup TNS at WC
      - 0.0 ps
-     - not reached
+     - 0.0 ps
    * - Hold WNS at BC
      - 0.0 ps
-     - not reached
+     - not timed
    * - Reset recovery at WC (BC)
      - 1,699.2 ps (1,861.5 ps)
-     - not reached
+     - not timed
    * - Reset removal at BC (WC)
      - 1.2 ps (71.9 ps)
-     - not reached
+     - not timed
    * - Routed DRC violations
-     - not reached
-     - not reached
+     - routing running
+     - not routed
    * - Utilization of the core
      - 42.0% of 21,764.5 µm²
-     - not reached
+     - 40% of 21,281.3 µm²
    * - Cells
      - 31,858, 3,557.8 µm²
-     - not reached
+     - not counted
    * - Macros
      - 2, 5,586.0 µm²
      - 3, 3,463.3 µm²
    * - Total power at WC (BC)
      - 5.77 mW (8.14 mW)
-     - not reached
+     - not reported
 
+The ckd_dmrs figures are those of ``make pnr-report-ckd_dmrs PNR_STAGE=cts``.
 ckd_dmrs meets setup, hold and the reset checks after clock tree synthesis.
 Its global route has no overflow, and after global routing its worst setup
-slack is 877.4 ps (``5_global_route.rpt``). The pin access step of the
-router took 41 minutes on the loaded machine before global routing and is
-run again before detailed routing. The routed figures of both units are not
-yet known. ckd_cmd fails its reset recovery checks by 300.4 ps after
-floorplanning, where ``rst_ni`` is still one net with 740 loads, and is
-timed again once the flow has buffered it.
+slack is 877.4 ps (``5_global_route.rpt``). Its detailed routing was still
+running when these figures were written, so its routed figures are not known
+yet. The pin access step of the router took 41 minutes on the loaded machine
+before global routing and runs again before detailed routing.
+
+The ckd_cmd figures are those of the flow's ``3_detailed_place.rpt`` and of
+its floorplan log, because the run stops in clock tree synthesis. In the
+first run, hold repair stopped at the resizer's limit of 8,066 buffers (20%
+of the instances). In the second, with the limit at 40%, it met hold with
+12,372 buffers, and the detailed placement that follows could not place 73
+of them (DPL-0036). doc/known_issues.rst lists this miss.
