@@ -350,10 +350,10 @@ The input and output delays are set against the ideal clock, while the
 registers of a unit see the insertion delay of its clock tree (about 320 to
 380 ps at WC in ckd_dmrs). The 50 ps minimum input delay therefore leaves
 the short paths from the input ports short of hold at BC, and the flow
-inserts hold buffers on them after clock tree synthesis (5,259 in
-ckd_dmrs, most of them behind input ports). In ``ckd_top`` the launching flops see a
-clock tree of their own, so this is a margin of the unit constraints and not
-a property of the unit.
+inserts hold buffers on them after clock tree synthesis (5,259 in ckd_dmrs,
+most of them behind input ports). In ``ckd_top`` the launching flops see the
+same clock tree, so these buffers come from the unit constraints rather than
+from the design.
 
 The timing script writes ``4_cts_timing.rpt`` and ``6_finish_timing.rpt``
 to ``build/pnr/reports/asap7/<unit>/base/``. Each holds the standard cell
