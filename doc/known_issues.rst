@@ -18,17 +18,18 @@ Features not built
      - ``make pnr`` places and routes ckd_dmrs and ckd_cmd, the two units
        under 45,000 cells, as tops of their own (doc/synthesis.rst, section
        Layout). No routed figure is known yet. ckd_dmrs meets setup, hold
-       and the reset checks after clock tree synthesis and was in detailed
-       routing when this list was written. ckd_cmd stops in clock tree
-       synthesis (see Missed targets). The other units were not tried,
-       because a run takes several hours on the shared machine. The ckd_dmrs
-       run peaked at 0.9 GB in global placement and at more than 11 GB in
-       detailed routing, so the placement of the next smallest unit, ckd_dma
+       and the reset checks after clock tree synthesis, and its detailed
+       routing was stopped by the kernel for lack of memory at 12.1 GB,
+       while other builds held most of the rest of the 24 GB. ckd_cmd stops
+       in clock tree synthesis (see Missed targets). The other units were
+       not tried, because a run takes several hours on the shared machine.
+       The ckd_dmrs run peaked at 0.9 GB in global placement and at more
+       than 12 GB in detailed routing, so the placement of the next smallest unit, ckd_dma
        (67,448 cells), would fit in 20 GB but its detailed routing would
        not, by the same measure.
    * - Layout of ``ckd_top``
      - ``ckd_top`` cannot be placed and routed on a 24 GB machine. The
-       detailed routing of ckd_dmrs took more than 11 GB for 32,000 cells,
+       detailed routing of ckd_dmrs took more than 12 GB for 32,000 cells,
        so the 1.67 million cells and macros of ``ckd_top`` would need more
        than 500 GB by the same measure. Its timing is the whole-block figure of
        ``make synth``, taken before placement with an unbuffered reset, so

@@ -312,7 +312,7 @@ layout run is that of ``make synth SYNTH_TOPS=<unit>``. The target is in
 ``PNR_TOPS`` names the units (``ckd_dmrs ckd_cmd`` by default),
 ``make pnr-<unit>`` runs one, and each run uses ``PNR_CORES`` threads (four
 by default). A unit takes one to several hours, depending on the load of the
-machine.
+machine, and its detailed routing needs more than 12 GB of free memory.
 
 .. list-table::
    :header-rows: 1
@@ -374,7 +374,7 @@ synthesis (timing, area and power of ``4_cts_final.rpt``) while the routing
 is still running.
 
 ``ckd_top`` is not placed and routed. The detailed routing of ckd_dmrs took
-more than 11 GB for 32,000 cells, so the 1.67 million cells and macros of
+more than 12 GB for 32,000 cells, so the 1.67 million cells and macros of
 ``ckd_top`` would need more than 500 GB by the same measure, against the
 24 GB of the build machines. The timing of the whole block is the synthesis
 figure above.
@@ -413,7 +413,7 @@ and clear pins. Cells are standard cells without fill, tap and decap cells.
      - 1.2 ps (71.9 ps)
      - not timed
    * - Routed DRC violations
-     - routing running
+     - not routed
      - not routed
    * - Utilization of the core
      - 42.0% of 21,764.5 µm²
@@ -431,8 +431,10 @@ and clear pins. Cells are standard cells without fill, tap and decap cells.
 The ckd_dmrs figures are those of ``make pnr-report-ckd_dmrs PNR_STAGE=cts``.
 ckd_dmrs meets setup, hold and the reset checks after clock tree synthesis.
 Its global route has no overflow, and after global routing its worst setup
-slack is 877.4 ps (``5_global_route.rpt``). Its detailed routing was still
-running when these figures were written, so its routed figures are not known
+slack is 877.4 ps (``5_global_route.rpt``). Its first detailed routing was
+stopped by the kernel for lack of memory at 12.1 GB, 80% through the first
+routing pass with 3,068 violations left, while other builds held most of the
+rest of the machine's memory. Its routed figures are therefore not known
 yet. The pin access step of the router took 41 minutes on the loaded machine
 before global routing and runs again before detailed routing.
 
