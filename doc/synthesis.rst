@@ -402,7 +402,7 @@ layout run is that of ``make synth SYNTH_TOPS=<unit>``. The target is in
 ``PNR_TOPS`` names the units (``ckd_dmrs ckd_cmd`` by default),
 ``make pnr-<unit>`` runs one, and each run uses ``PNR_CORES`` threads (four
 by default). A unit takes one to several hours, depending on the load of the
-machine.
+machine, and its detailed routing needs more than 12 GB of free memory.
 
 .. list-table::
    :header-rows: 1
@@ -419,7 +419,11 @@ machine.
      - The platform's placement density of 0.60 and its pin layers (M4 and
        M5). Pins and macros are placed by the flow.
    * - Timing repair
-     - The flow's defaults, which repair every violating endpoint.
+     - The flow's defaults, which repair every violating endpoint, except
+       that hold repair after clock tree synthesis may add buffers up to 40%
+       of the instances (``syn/pnr_cts.tcl``) instead of 20%. The first
+       ckd_cmd run stopped at the 20% limit with 8,066 hold buffers
+       inserted.
    * - Reports
      - ``syn/pnr_timing.tcl`` runs in the flow after clock tree synthesis
        and after the final report.
@@ -436,10 +440,10 @@ The input and output delays are set against the ideal clock, while the
 registers of a unit see the insertion delay of its clock tree (about 320 to
 380 ps at WC in ckd_dmrs). The 50 ps minimum input delay therefore leaves
 the short paths from the input ports short of hold at BC, and the flow
-inserts hold buffers on them after clock tree synthesis (5,259 in
-ckd_dmrs, most of them behind input ports). In ``ckd_top`` the launching flops see a
-clock tree of their own, so this is a margin of the unit constraints and not
-a property of the unit.
+inserts hold buffers on them after clock tree synthesis (5,259 in ckd_dmrs,
+most of them behind input ports). In ``ckd_top`` the launching flops see the
+same clock tree, so these buffers come from the unit constraints rather than
+from the design.
 
 The timing script writes ``4_cts_timing.rpt`` and ``6_finish_timing.rpt``
 to ``build/pnr/reports/asap7/<unit>/base/``. Each holds the standard cell
@@ -459,9 +463,9 @@ or incomplete, a section is missing or a line does not parse.
 synthesis (timing, area and power of ``4_cts_final.rpt``) while the routing
 is still running.
 
-``ckd_top`` is not placed and routed. The ckd_dmrs run peaked at 1.1 GB in
-global routing for 32,000 cells, so the 1.67 million cells and macros of
-``ckd_top`` would need about 55 GB by the same measure, more than twice the
+``ckd_top`` is not placed and routed. The detailed routing of ckd_dmrs took
+more than 12 GB for 32,000 cells, so the 1.67 million cells and macros of
+``ckd_top`` would need more than 500 GB by the same measure, against the
 24 GB of the build machines. The timing of the whole block is the synthesis
 figure above.
 
@@ -480,45 +484,53 @@ and clear pins. Cells are standard cells without fill, tap and decap cells.
    * - Figure
      - ckd_dmrs
      - ckd_cmd
-   * - Stage reached
-     - clock tree (routing running)
-     - placement (running)
+   * - Stage of the figures
+     - clock tree
+     - placement
    * - Setup WNS at WC
      - 1,085.4 ps
-     - not reached
+     - 816.4 ps (with recovery, both corners)
    * - Setup TNS at WC
      - 0.0 ps
-     - not reached
+     - 0.0 ps
    * - Hold WNS at BC
      - 0.0 ps
-     - not reached
+     - not timed
    * - Reset recovery at WC (BC)
      - 1,699.2 ps (1,861.5 ps)
-     - not reached
+     - not timed
    * - Reset removal at BC (WC)
      - 1.2 ps (71.9 ps)
-     - not reached
+     - not timed
    * - Routed DRC violations
-     - not reached
-     - not reached
+     - not routed
+     - not routed
    * - Utilization of the core
      - 42.0% of 21,764.5 µm²
-     - not reached
+     - 40% of 21,281.3 µm²
    * - Cells
      - 31,858, 3,557.8 µm²
-     - not reached
+     - not counted
    * - Macros
      - 2, 5,586.0 µm²
      - 3, 3,463.3 µm²
    * - Total power at WC (BC)
      - 5.77 mW (8.14 mW)
-     - not reached
+     - not reported
 
+The ckd_dmrs figures are those of ``make pnr-report-ckd_dmrs PNR_STAGE=cts``.
 ckd_dmrs meets setup, hold and the reset checks after clock tree synthesis.
 Its global route has no overflow, and after global routing its worst setup
-slack is 877.4 ps (``5_global_route.rpt``). The pin access step of the
-router took 41 minutes on the loaded machine before global routing and is
-run again before detailed routing. The routed figures of both units are not
-yet known. ckd_cmd fails its reset recovery checks by 300.4 ps after
-floorplanning, where ``rst_ni`` is still one net with 740 loads, and is
-timed again once the flow has buffered it.
+slack is 877.4 ps (``5_global_route.rpt``). Its first detailed routing was
+stopped by the kernel for lack of memory at 12.1 GB, 80% through the first
+routing pass with 3,068 violations left, while other builds held most of the
+rest of the machine's memory. Its routed figures are therefore not known
+yet. The pin access step of the router took 41 minutes on the loaded machine
+before global routing and runs again before detailed routing.
+
+The ckd_cmd figures are those of the flow's ``3_detailed_place.rpt`` and of
+its floorplan log, because the run stops in clock tree synthesis. In the
+first run, hold repair stopped at the resizer's limit of 8,066 buffers (20%
+of the instances). In the second, with the limit at 40%, it met hold with
+12,372 buffers, and the detailed placement that follows could not place 73
+of them (DPL-0036). doc/known_issues.rst lists this miss.
