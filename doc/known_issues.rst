@@ -97,18 +97,17 @@ Failing tests
 Missed targets
 --------------
 
-* Size and leakage budget. ``make synth`` of ``ckd_top`` gives 1,669,449
-  cells and macros and 88,998 flip-flops, against the architecture's budget
-  of 1.2 million and 80,000 (doc/synthesis.rst has the figures by unit). After
-  two rounds of size work on every unit, the items below are what is left.
-  The largest units are ckd_wgt, ckd_fint, ckd_eq, ckd_tdec and
-  ckd_cov. Within a unit, ``make synth`` keeps each stage module as a module
-  of its own, so no optimization crosses a stage boundary. ckd_fint and
-  ckd_wgt synthesized flat as tops of their own come to 241,333 and 338,786
-  cells, against 278,731 and 395,942 in the top's run. The figures below
-  that say "synthesized alone" come from ``make synth SYNTH_TOPS=<unit>``
-  runs made while a unit run still mapped the unit flat, before stage modules
-  were kept, so the same target now gives somewhat larger figures.
+* Size and leakage budget. ``make synth`` of ``ckd_top``, with every unit
+  mapped flat, gives 1,549,393 cells and macros and 90,433 flip-flops,
+  against the architecture's budget of 1.2 million and 80,000
+  (doc/synthesis.rst has the figures by unit). After three rounds of size
+  work, the items below are what is left. The largest units are ckd_wgt
+  (340,770 cells), ckd_fint (241,270), ckd_tdec (193,351), ckd_eq (188,020)
+  and ckd_cov (157,132). The short stage banks of ckd_tdec moved from macros
+  into flops for their leakage, which added about 2,900 flip-flops. The unit
+  items below quote ``make synth SYNTH_TOPS=<unit>`` runs made while unit
+  runs still kept their stage modules, so their cell counts are higher than
+  the flat figures of the top run.
 * Layout of ckd_cmd (``make pnr-ckd_cmd``): the run stops in clock tree
   synthesis. Hold repair at BC needs more than 8,066 buffers, the resizer's
   limit of 20% of the instances, because the minimum input delays are set
@@ -120,20 +119,6 @@ Missed targets
   after placement, with ideal clocks. The next step is a minimum input delay
   that includes the insertion delay of the clock tree at the launching
   flops in ``ckd_top``.
-* Setup at 2.78 ns in ``make synth`` of ``ckd_top`` is not measured on the
-  present RTL. The last whole-top run failed by up to 29.4 ns on the paths
-  from the reset synchronizer into the bank requests of ckd_tdec's reorder
-  RAMs, because ckd_tdec_reorder then gated each request with the
-  synchronized reset, which is one unbuffered net before placement. That term
-  has been removed: each request comes from its own flop
-  (``port_request_q``), which the same reset clears, so no reset net of
-  ckd_tdec or ckd_eq feeds data logic any more. ckd_tdec synthesized alone
-  (``make synth SYNTH_TOPS=ckd_tdec``) meets 2.78 ns with 1,237.8 ps
-  (1,231.8 ps before the change), on a path from the plan into a butterfly
-  of slot 3. In the last whole-top run every other unit's worst path met
-  with at least 803.7 ps. The ckd_tdec bench now lowers its reset at time
-  zero, so the asynchronous clears act before the first clock edge and the
-  RAM wrappers never see the random initial request.
 * ckd_ls and ckd_cov keep the multipliers that one RE per cycle needs.
   ``make synth SYNTH_TOPS=ckd_ls`` gives 113,355 cells and 10,897 flip-flops
   with 755.9 ps of setup slack, against 115,159 cells, 10,897 flip-flops and

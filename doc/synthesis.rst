@@ -130,8 +130,11 @@ statistics of a unit are in ``synth_stat.txt`` next to its report.
 Results
 -------
 
-The figures below come from one ``make synth`` run of the present RTL, with
-the settings and constraints above. Cells count every instance, macros
+The figures below come from one ``make synth`` run with the settings and
+constraints above, every unit mapped flat. The run read the RTL as it stood
+before the last changes to assertions and coverage pragmas, and before one
+clamp of ckd_llr_report was rewritten into a form that computes the same
+value (checked by reading the two forms, not by an equivalence run). Cells count every instance, macros
 included, and registers count edge-triggered flops. The top's own logic (the
 two flops of the reset synchronizer, ten clock gates and 23 other cells) is
 left out of the unit rows and counted in the total.
@@ -147,77 +150,77 @@ left out of the unit rows and counted in the total.
      - Macros
      - Macro bits
    * - ckd_cmd
-     - 42,858
-     - 9,250
-     - 6,909
+     - 32,533
+     - 8,095
+     - 5,802
      - 3
      - 40,960
    * - ckd_cov
-     - 170,470
-     - 36,158
-     - 7,261
-     - 13
+     - 157,132
+     - 27,839
+     - 7,073
+     - 7
      - 188,416
    * - ckd_dma
-     - 67,448
-     - 14,792
-     - 5,954
+     - 64,669
+     - 14,524
+     - 5,942
      - 44
      - 117,248
    * - ckd_dmrs
-     - 26,799
-     - 8,730
-     - 1,308
+     - 21,307
+     - 8,243
+     - 1,306
      - 2
      - 131,072
    * - ckd_eq
-     - 184,910
-     - 60,213
-     - 7,308
-     - 40
-     - 501,760
+     - 188,020
+     - 46,595
+     - 7,284
+     - 28
+     - 499,712
    * - ckd_fint
-     - 278,731
-     - 36,483
-     - 12,167
+     - 241,270
+     - 32,776
+     - 12,111
      - 20
      - 98,304
    * - ckd_llr
-     - 124,073
-     - 13,937
-     - 4,989
+     - 120,072
+     - 13,575
+     - 4,993
      - 0
      - 0
    * - ckd_ls
-     - 115,159
-     - 14,706
+     - 113,355
+     - 14,536
      - 10,897
      - 0
      - 0
    * - ckd_tdec
-     - 182,358
-     - 41,270
-     - 7,921
-     - 75
-     - 519,680
+     - 193,351
+     - 42,278
+     - 10,749
+     - 67
+     - 507,904
    * - ckd_tint
-     - 80,666
-     - 38,174
+     - 76,879
+     - 37,763
      - 3,467
      - 13
      - 679,936
    * - ckd_wgt
-     - 395,942
-     - 45,768
-     - 20,815
+     - 340,770
+     - 40,347
+     - 20,807
      - 2
      - 8,192
    * - total
-     - 1,669,449
-     - 319,486
-     - 88,998
-     - 212
-     -
+     - 1,549,393
+     - 286,576
+     - 90,433
+     - 186
+     - 2,271,744
    * - budget
      - 1,200,000
      -
@@ -225,22 +228,19 @@ left out of the unit rows and counted in the total.
      -
      -
 
-The block is 1.39 times the cell budget and 1.11 times the flip-flop budget.
-The RAM macros hold 2,285,568 bits. ckd_fint and ckd_wgt lose most to the
-kept stage modules: synthesized flat as tops of their own, they come to
-241,333 and 338,786 cells.
+The block is 1.29 times the cell budget and 1.13 times the flip-flop budget.
+Against the run with kept stage modules (1,669,449 cells and macros, 88,998
+flip-flops), flat mapping and the unit changes removed 120,056 cells, while
+the short stage banks of ckd_tdec moved from macros into flops and added
+about 2,900 flip-flops.
 
-The worst hold slack is 40.3 ps. The worst setup slack is −29.4 ns, with a
-total negative slack of 1,526 ns, on paths from the reset synchronizer into
-the bank requests of ckd_tdec. In that run ckd_tdec gated the request of each
-reorder RAM bank with the synchronized reset, and before placement that reset
-is one unbuffered net with tens of thousands of loads, so the path carried the
-delay of that net. The reset term has since been removed, and the run has not
-been repeated. Whether any failing endpoint of ckd_tdec has another cause was
-not read from this run. ckd_tdec synthesized alone, where the reset is a
-port, meets 2.78 ns with 1,223 ps to spare. The worst path into every other
-unit, through every clock gate enable (at least 1,833.2 ps) and to the ports
-meets 2.78 ns:
+The worst setup slack is 808.2 ps and the total negative slack is zero, so
+the block meets 2.78 ns before placement on every timed path. The worst hold
+slack is 40.3 ps. The worst register-to-register path runs from the build
+controller of ckd_wgt into one of its lane multipliers, 46 cells deep. No
+reset net reaches a data pin: the bank requests of ckd_tdec's reorder RAMs,
+which had gated their flops with the synchronized reset and failed by up to
+29.4 ns in the run before, now come from their flops alone.
 
 .. list-table:: Worst setup path into each unit (``make synth``)
    :header-rows: 1
@@ -251,53 +251,55 @@ meets 2.78 ns:
      - Depth
      - Start and end
    * - ports
-     - 1,046.9
-     - 14
-     - ``u_dma/u_write/read_pointer_q[7]$_DFFE_PN0P_/QN`` to ``axi_req_o[79]``
+     - 880.8
+     - 24
+     - ``u_dma/u_seq.u_lane.cursor_q[0]$_DFFE_PN0P_/QN`` to ``axi_req_o[79]``
    * - ckd_cmd
-     - 1,329.3
-     - 18
-     - ``lite_req_i[37]`` to ``u_cmd/u_regs/abort_miss_q$_DFF_PN0_/D``
-   * - ckd_cov
-     - 1,507.2
-     - 31
-     - ``u_fint/layer_en_q[1]$_DFF_PN0_/QN`` to ``u_cov/u_resid/term0_q[160]$_DFFE_PP_/D``
-   * - ckd_dma
-     - 1,187.3
-     - 22
-     - ``axi_rsp_i[264]`` to ``u_dma/u_gather/u_lanes.reserved_q[5]$_DFF_PN0_/D``
-   * - ckd_dmrs
-     - 1,863.5
-     - 22
-     - ``u_dmrs/u_cinit/g_layer[2].g_lane.low_q[1]$_DFFE_PP_/Q`` to ``u_dmrs/u_cinit/g_layer[2].g_lane.product_q[13]$_DFFE_PP_/D``
-   * - ckd_eq
-     - 1,381.9
-     - 36
-     - ``u_cmd/u_seq/decode_desc_o[168]$_DFFE_PP_/Q`` to ``u_eq/g_layer_path[0].u_layer.biased_re_q[39]$_DFFE_PP_/D``
-   * - ckd_fint
-     - 803.7
-     - 45
-     - ``u_tint/ready_prbs_q[0]$_DFFE_PN0P_/QN`` to ``u_fint/u_ramp/g_restore[2].u_rotate.u_sincos.sin_q[9]$_SDFFCE_PP1P_/D``
-   * - ckd_llr
-     - 1,216.7
-     - 39
-     - ``u_cmd/u_seq/decode_desc_o[261]$_DFFE_PP_/Q`` to ``u_llr/g_layer[0].u_demap.g_dim[0].g_bit[0].product_q[32]$_DFFE_PP_/D``
-   * - ckd_ls
-     - 1,443.9
+     - 1,243.9
      - 34
-     - ``u_ls/delay_q[1]$_DFF_PN0_/QN`` to ``u_ls/g_slot[1].phase_low_q[20]$_DFFE_PP_/D``
+     - ``u_dma/u_seq.u_lane.cursor_q[0]$_DFFE_PN0P_/QN`` to ``u_cmd/u_ring.dring_cons_o[10]$_DFFE_PN0P_/D``
+   * - ckd_cov
+     - 1,561.4
+     - 31
+     - ``u_cov/u_norm.beat_q[0]$_DFFE_PN0P_/QN`` to ``u_cov/u_norm.g_lane[1].low_q[33]$_DFFE_PP_/D``
+   * - ckd_dma
+     - 1,120.3
+     - 21
+     - ``axi_rsp_i[264]`` to ``u_dma/u_gather.u_lanes.reserved_q[25]$_DFF_PN0_/D``
+   * - ckd_dmrs
+     - 1,893.6
+     - 20
+     - ``u_dmrs/u_cinit.g_layer[2].g_lane.low_q[1]$_DFFE_PP_/Q`` to ``u_dmrs/u_cinit.g_layer[2].g_lane.product_q[13]$_DFFE_PP_/D``
+   * - ckd_eq
+     - 1,349.9
+     - 18
+     - ``u_cmd/u_seq.job_o[2883]$_DFFE_PP_/Q`` to ``u_eq/g_bank[0].u_meta_ram.g_macro.g_row[0].g_column[0].g_256x34.u_macro/wd_in[10]``
+   * - ckd_fint
+     - 965.1
+     - 43
+     - ``u_tint/sweep_prb_q[0]$_DFFE_PN0P_/QN`` to ``u_fint/u_ramp.g_restore[2].u_rotate.u_sincos.g_angle[0].g_quarter.cos_q[7]$_SDFFCE_PP1P_/D``
+   * - ckd_llr
+     - 1,263.1
+     - 34
+     - ``u_cmd/u_seq.decode_desc_o[262]$_DFFE_PP_/Q`` to ``u_llr/g_layer[0].u_demap.u_product_q[57]$_DFFE_PP_/D``
+   * - ckd_ls
+     - 1,448.0
+     - 33
+     - ``u_ls/delay_q[1]$_DFF_PN0_/QN`` to ``u_ls/g_slot[0].phase_low_q[19]$_DFFE_PP_/D``
    * - ckd_tdec
-     - -29,376.1
-     - 8
-     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN`` to ``u_tdec/u_reorder/g_bank[0].u_ram.g_macro.read_tile_q[12]$_DFFE_PP_/D``
+     - 1,237.8
+     - 37
+     - ``u_tdec/u_plan.length_o[25]$_SDFF_PN0_/Q`` to ``u_tdec/g_stage[3].u_stage.u_bfly.imag_q[133]$_DFFE_PP_/D``
    * - ckd_tint
-     - 1,242.6
-     - 38
-     - ``u_tint/tag_q[13]$_DFF_PN0_/QN`` to ``u_tint/g_layer[0].product_b_q[21]$_DFFE_PP_/D``
+     - 1,251.5
+     - 40
+     - ``u_tint/tag_q[13]$_DFF_PN0_/QN`` to ``u_tint/g_layer[0].product_a_q[25]$_DFFE_PP_/D``
    * - ckd_wgt
-     - 884.2
-     - 44
-     - ``u_wgt/u_build/u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build/g_lane[1].k1_q[23]$_DFFE_PP_/D``
+     - 808.2
+     - 46
+     - ``u_wgt/u_build.u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build.g_lane[2].k1_q[25]$_DFFE_PP_/D``
+
+Every clock gate enable meets with at least 1,666.8 ps.
 
 Unit RAM choices
 ----------------

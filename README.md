@@ -101,13 +101,17 @@ doc/known_issues.rst lists what does not work yet.
 |---|---|---|
 | Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 78,959 cycles | `make tb-test`, `case_full_band_uc1` |
 | Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.1 % | `make tb-test`, `light_load` |
+| Unallocated PRBs cost no cycles: one 24-PRB job at the lower edge, the middle and the upper edge of a 273-PRB carrier | 5,830, 5,827 and 5,815 cycles, unit counters within 15 cycles, no grid read outside the job's PRBs | `make tb-test`, `prb_position` |
 | Use case 5, the job after an abort with bursts in flight against the same job run alone | identical LLR image and record, no write outside the LLR regions, at 5 abort points for each of 4 seeds | `make tb-test`, `abort_in_flight` |
 | LLRs and records of every model case (CP-OFDM and DFT-s-OFDM) against the fixed-point model | within 1 LSB on every case | `make tb-test` |
+| Every model case under two seeds of random initial values | identical records and memory images | `make tb-init` |
 | Use case 2, RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 288 layers | `make accuracy` |
 | Use case 2, RTL LLR sign agreement with the float model where its raw BER is below 1 %, limit 99.5 % | 99.93 % lowest of 73 layers | `make accuracy` |
 | Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
 | ckd_wgt solve initiation interval, limit 32 cycles | 32 cycles | `make unit-test` |
-| Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,669,449 cells and macros, 88,998 flip-flops | `make synth` |
-| Setup at 2.78 ns before placement | met on every path except the reset paths into ckd_tdec (−29.4 ns, doc/known_issues.rst) | `make synth` |
+| Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,549,393 cells and macros, 90,433 flip-flops | `make synth` |
+| Setup and hold at 2.78 ns before placement | met, worst setup slack 808.2 ps, worst hold slack 40.3 ps | `make synth` |
+| ckd_dmrs layout at 2.78 ns after clock tree synthesis | setup WNS 1,085.4 ps (WC), hold WNS 0.0 ps (BC), reset recovery 1,699.2 ps (WC) and removal 1.2 ps (BC); routing not finished (doc/known_issues.rst) | `make pnr`, ckd_dmrs |
+| ckd_cmd layout at 2.78 ns | stops in clock tree synthesis on hold buffers behind the input ports (doc/known_issues.rst); 816.4 ps worst setup slack after placement | `make pnr`, ckd_cmd |
 
 doc/verification.rst describes the tests.
