@@ -2171,8 +2171,15 @@ command still gives its rows.
      - written by hand for a low-power rule assertion, operator
        ``enable-drop`` (an enable term removed)
      - none
+   * - m55 to m57
+     - written by hand for the low-power rule assertions of ckd_ls,
+       ckd_cov_resid and ckd_llr, operator ``and-or`` on the lane enable
+     - none
    * - m60 to m64
      - written by hand, operator drop-enable (see below)
+     - none
+   * - m65
+     - written by hand for the macro select assertion of ``ckd_ram_sp``
      - none
 
 Rows m60 to m64 were not drawn. Each removes the enable of one operand
@@ -2183,16 +2190,14 @@ lane (m62), the ramp factor capture of ckd_fint_ramp (m63) and the z operand
 load of ckd_wgt_subst (m64). Each of the first four is killed by a hold
 assertion of the table in the low-power section.
 
-The table holds 41 rows, 23 control and 18 datapath. Before the datapath
-draw it held 18 control and 12 datapath rows, because four of the six removed
-rows were datapath rows and every one-row replacement draw starts from
-control. On the design before rows m60 to m64, ``make mutants`` killed 33
-rows, each with a failing check, assertion or cycle watchdog in its bench,
-proved m38 and m40 equivalent with eqy, and left m17 with its waiver. The 17
-rows of ckd_fint, ckd_tint and ckd_wgt were then run again with
-``dv/mutants/run.py --units wgt,fint,tint --jobs 2``, which killed 15 and left
-m17 and m64 with their waivers. The table below counts the rows of those three
-units from that run and the others from the last ``make mutants``.
+The table holds 46 rows, 28 control and 18 datapath. Before the
+datapath draw it held 18 control and 12 datapath rows, because four of the six
+removed rows were datapath rows and every one-row replacement draw starts from
+control. Rows m50, m55 to m57 and m60 to m65 were written for the low-power
+assertions and are all control rows. On the present design ``make mutants``
+(run from a clean clone with ``.ci/run``) killed 42 rows, each with a failing
+check, assertion or cycle watchdog in its bench, proved m38 and m40
+equivalent with eqy, and left m17 and m64 with their waivers.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -2229,8 +2234,8 @@ units from that run and the others from the last ``make mutants``.
      - 0
      - ``dv/unit/dmrs``
    * - ckd_ls
-     - 1
-     - 1
+     - 2
+     - 2
      - 0
      - 0
      - ``dv/unit/ls``
@@ -2247,8 +2252,8 @@ units from that run and the others from the last ``make mutants``.
      - 1 (m17, waived)
      - ``dv/unit/tint``
    * - ckd_cov
+     - 4
      - 3
-     - 2
      - 1 (m38)
      - 0
      - ``dv/unit/cov``
@@ -2259,8 +2264,8 @@ units from that run and the others from the last ``make mutants``.
      - 1 (m64, waived)
      - ``dv/unit/wgt``
    * - ckd_eq
+     - 4
      - 3
-     - 2
      - 1 (m40)
      - 0
      - ``dv/unit/eq``
@@ -2271,11 +2276,17 @@ units from that run and the others from the last ``make mutants``.
      - 0
      - ``dv/unit/tdec``
    * - ckd_llr
-     - 3
-     - 3
+     - 4
+     - 4
      - 0
      - 0
      - ``dv/unit/llr``
+   * - leaf library
+     - 1
+     - 1
+     - 0
+     - 0
+     - ``dv/unit/lib``
 
 Row m17 replaces ``>>>`` by ``>>`` where ckd_tint_cfo scales the correlation
 down to the CORDIC input. The two differ only when the correlation's real or
