@@ -220,6 +220,12 @@ Missed targets
 Weaknesses
 ----------
 
+* ckd_dma_gather reports idle while a read beat still waits in one of its
+  lane buffers, because the buffer counts are not part of ``idle_o``. The
+  ``dma_grid`` lemma proof therefore adds empty lane buffers to its stays-idle
+  condition. Whether a beat can be left in a buffer while no segment is
+  pending, and so let ckd_cmd close the gate of ckd_dma over it, was not
+  shown either way.
 * Mutant m17 (``>>>`` to ``>>`` in the CORDIC input scaling of
   ckd_tint_cfo) survives and is waived. The shift keeps bits length-15 up to
   length of the 38-bit correlation, and a logical shift differs only in bits
