@@ -17,8 +17,11 @@ module ckd_round_robin #(
     valid_o = 1'b0;
     index_o = '0;
     for (int unsigned step = 1; step <= Count; step++) begin
+      logic [  IndexWidth:0] sum;
       logic [IndexWidth-1:0] candidate;
-      candidate = last_i + IndexWidth'(step);
+      sum = {1'b0, last_i} + (IndexWidth + 1)'(step);
+      candidate = (sum >= (IndexWidth + 1)'(Count)) ? IndexWidth'(sum - (IndexWidth + 1)'(Count)) :
+          IndexWidth'(sum);
       if (!valid_o && request_i[candidate]) begin
         valid_o = 1'b1;
         index_o = candidate;
