@@ -105,8 +105,8 @@ doc/known_issues.rst lists what does not work yet.
 | Use case 5, the job after an abort with bursts in flight against the same job run alone | identical LLR image and record, no write outside the LLR regions, at 5 abort points for each of 4 seeds | `make tb-test`, `abort_in_flight` |
 | LLRs and records of every model case (CP-OFDM and DFT-s-OFDM) against the fixed-point model | within 1 LSB on every case | `make tb-test` |
 | Every model case under two seeds of random initial values | identical records and memory images | `make tb-init` |
-| Use case 2, RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 288 layers | `make accuracy` |
-| Use case 2, RTL LLR sign agreement with the float model where its raw BER is below 1 %, limit 99.5 % | 99.93 % lowest of 73 layers | `make accuracy` |
+| Use case 2, RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 672 layers | `make accuracy` |
+| Use case 2, RTL LLR sign agreement with the float model where its raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 237 layers, 177 of them in four-layer jobs | `make accuracy` |
 | Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
 | ckd_wgt solve initiation interval, limit 32 cycles | 32 cycles | `make unit-test` |
 | Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,549,393 cells and macros, 90,433 flip-flops | `make synth` |
