@@ -18,9 +18,13 @@ Features not built
      - ``make pnr`` places and routes ckd_dmrs and ckd_cmd, the two units
        under 45,000 cells, as tops of their own (doc/synthesis.rst, section
        Layout). No routed figure is known yet. ckd_dmrs meets setup, hold
-       and the reset checks after clock tree synthesis, and its detailed
+       and the reset checks after clock tree synthesis. Its detailed
        routing was stopped by the kernel for lack of memory at 12.1 GB,
-       while other builds held most of the rest of the 24 GB. ckd_cmd stops
+       while other builds held most of the rest of the 24 GB, and two later
+       runs were stopped for time, the last in its second pass with 2,131
+       violations left (doc/synthesis.rst, section Layout). A run alone on
+       the machine needs about 13 GB and more than an hour of detailed
+       routing. ckd_cmd stops
        in clock tree synthesis (see Missed targets). The other units were
        not tried, because a run takes several hours on the shared machine.
        The ckd_dmrs run peaked at 0.9 GB in global placement and at more
