@@ -526,8 +526,8 @@ Its global route has no overflow, and after global routing its worst setup
 slack is 877.4 ps (``5_global_route.rpt``). Its first detailed routing was
 stopped by the kernel for lack of memory at 12.1 GB, 80% through the first
 routing pass with 3,068 violations left, while other builds held most of the
-rest of the machine's memory. A second run of the detailed routing ended with
-the session that had started it. A third run, at about 12 GB, finished the
+rest of the machine's memory. A second run of the detailed routing was stopped
+before it finished. A third run, at about 12 GB, finished the
 first pass with 5,055 violations in 22 minutes and was 90% through the second
 pass with 2,131 violations after 16 more minutes when it was stopped for
 time. Its routed figures are therefore not known yet. The pin access step of the router took 41 minutes on the loaded machine
