@@ -61,39 +61,36 @@ formal-gate: $(BUILD)/gate_cut.il
 	  exit 1; \
 	fi
 
+comma := ,
+
 # address-space limit of the completion run, in bytes; a run that hits it fails
 COMPLETION_LIMIT ?= 7000000000
 
-formal-completion: $(BUILD)/completion_cut.il
+# one task of completion.sby under an address-space limit: $(1) run name, $(2) task, $(3) limit,
+# $(4) label
+define run_completion_task
 	@start=$$(date +%s); \
-	prlimit --as=$(COMPLETION_LIMIT) sby -f -d $(BUILD)/completion completion.sby bmc \
-	  > $(BUILD)/completion.log 2>&1; \
+	prlimit --as=$(3) sby -f -d $(BUILD)/$(1) completion.sby $(2) \
+	  > $(BUILD)/$(1).log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
-	frame=$$(sed -n 's/.*engine_0: *\([0-9]*\) [:+] .*/\1/p' $(BUILD)/completion.log | sort -n | tail -1); \
-	if grep -q "DONE (PASS" $(BUILD)/completion.log; then \
-	  echo "PASS: top completion, $${seconds} s"; \
+	frame=$$(sed -n 's/.*engine_0: *\([0-9]*\) [:+] .*/\1/p' $(BUILD)/$(1).log | sort -n | tail -1); \
+	if grep -q "DONE (PASS" $(BUILD)/$(1).log; then \
+	  echo "PASS: top $(4), $${seconds} s"; \
 	else \
-	  done_status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/completion.log); \
-	  echo "FAIL: top completion, $${done_status:-no result}, last frame $${frame:-none}, $${seconds} s (see $(BUILD)/completion.log)"; \
+	  done_status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/$(1).log); \
+	  echo "FAIL: top $(4), $${done_status:-no result}, last frame $${frame:-none}, $${seconds} s (see $(BUILD)/$(1).log)"; \
 	  exit 1; \
 	fi
+endef
+
+formal-completion: $(BUILD)/completion_cut.il
+	$(call run_completion_task,completion,bmc,$(COMPLETION_LIMIT),completion)
 
 # pass 2 alone, under its own limit; not part of make formal
 PHASE_LIMIT ?= 5000000000
 $(BUILD)/phase_cut.il: cut_completion.ys
 formal-phase: $(BUILD)/phase_cut.il
-	@start=$$(date +%s); \
-	prlimit --as=$(PHASE_LIMIT) sby -f -d $(BUILD)/phase completion.sby phase \
-	  > $(BUILD)/phase.log 2>&1; \
-	seconds=$$(( $$(date +%s) - start )); \
-	frame=$$(sed -n 's/.*engine_0: *\([0-9]*\) [:+] .*/\1/p' $(BUILD)/phase.log | sort -n | tail -1); \
-	if grep -q "DONE (PASS" $(BUILD)/phase.log; then \
-	  echo "PASS: top phase, pass 2 to depth 500, $${seconds} s"; \
-	else \
-	  done_status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/phase.log); \
-	  echo "FAIL: top phase, $${done_status:-no result}, last frame $${frame:-none}, $${seconds} s (see $(BUILD)/phase.log)"; \
-	  exit 1; \
-	fi
+	$(call run_completion_task,phase,phase,$(PHASE_LIMIT),phase$(comma) pass 2 to depth 500)
 
 # flip-flop bits of the completion model with neither reset nor initial value, by instance
 formal-undefined: $(BUILD)/completion_cut.il list_undefined.py
