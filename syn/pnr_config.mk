@@ -8,8 +8,6 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
-export PRE_CTS_TCL = $(CKD_SYN_DIR)/pnr_cts.tcl
-
 # timing of the data pins and of the synchronized reset, per corner
 export POST_CTS_TCL = $(CKD_SYN_DIR)/pnr_timing.tcl
 export POST_FINAL_REPORT_TCL = $(CKD_SYN_DIR)/pnr_timing.tcl
