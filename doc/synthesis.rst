@@ -40,18 +40,17 @@ Flow settings
        stream wiring) is mapped with the units as black boxes. The netlists
        are joined into one ``ckd_top`` and timed whole. Each unit is mapped
        flat, stage modules and leaves included, so abc optimizes across its
-       stage boundaries. The largest flat unit, ckd_wgt, peaks at 7.2 GB
-       in yosys (``make synth SYNTH_TOPS=ckd_wgt``), so two unit runs at a
-       time fit beside other work on a 24 GB machine.
+       stage boundaries. The largest flat unit, ckd_wgt, peaks at 7.2 GB in
+       yosys, so two unit runs fit beside other work on a 24 GB machine.
    * - Constant tables
      - A canonicalize hook (``bmuxmap``) turns constant tables such as the
        quarter-wave sine table into multiplexers. Otherwise yosys infers them
        as read-only memories of 7,680 bits and the flow's memory check counts
        them as RAM.
 
-The speed script of abc gives faster netlists but took 30 minutes for
-``ckd_ls`` alone on a loaded machine, where the area script maps the largest
-units in 8 to 12 minutes. ``ABC_AREA = 0`` in the config selects it.
+The area script maps the largest units in 8 to 12 minutes. abc's speed script
+gives faster netlists but takes several times as long, and ``ABC_AREA = 0``
+in the config selects it.
 
 Constraints
 -----------
@@ -109,10 +108,10 @@ a netlist again only when one of its sources has changed (the unit's own
 files, ``ckd_pkg``, the leaf library or ``syn/config.mk``). The units take
 the same parameters alone as in ``ckd_top``, the configuration and the bus
 types, so each unit netlist is the one that the top instantiates. The flow
-then reads the joined netlists as the synthesized ``ckd_top``. A single yosys
-run over the whole top spent more than an hour before abc and was stopped by
-the kernel for lack of memory, which is why the top is built this way. No
-optimization crosses a unit boundary.
+then reads the joined netlists as the synthesized ``ckd_top``. No
+optimization crosses a unit boundary. The top is built this way because a
+single yosys run over the whole of it runs out of memory on a 24 GB
+machine.
 
 For each top the target then runs the flow's OpenROAD with a report script
 that it writes to ``build/synth/scripts/``. The report is
@@ -131,13 +130,13 @@ Results
 -------
 
 The figures below come from one ``make synth`` run with the settings and
-constraints above, every unit mapped flat. The run read the RTL as it stood
-before the last changes to assertions and coverage pragmas, and before one
-clamp of ckd_llr_report was rewritten into a form that computes the same
-value (checked by reading the two forms, not by an equivalence run). Cells count every instance, macros
-included, and registers count edge-triggered flops. The top's own logic (the
-two flops of the reset synchronizer, ten clock gates and 23 other cells) is
-left out of the unit rows and counted in the total.
+constraints above. The run read the RTL before the last changes to
+assertions and coverage pragmas, and before one clamp of ckd_llr_report was
+rewritten into a form that computes the same value. The two forms were
+compared by reading, not by an equivalence run. Cells count every instance,
+macros included, and registers count edge-triggered flops. The top's own
+logic (the two flops of the reset synchronizer, ten clock gates and 23 other
+cells) is left out of the unit rows and counted in the total.
 
 .. list-table:: ``ckd_top`` by unit (``make synth``)
    :header-rows: 1
@@ -228,19 +227,27 @@ left out of the unit rows and counted in the total.
      -
      -
 
-The block is 1.29 times the cell budget and 1.13 times the flip-flop budget.
-Against the run with kept stage modules (1,669,449 cells and macros, 88,998
-flip-flops), flat mapping and the unit changes removed 120,056 cells, while
-the short stage banks of ckd_tdec moved from macros into flops and added
-about 2,900 flip-flops.
+The block is 1.29 times the cell budget and 1.13 times the flip-flop budget,
+a missed target listed in the known issues.
 
-The worst setup slack is 808.2 ps and the total negative slack is zero, so
-the block meets 2.78 ns before placement on every timed path. The worst hold
-slack is 40.3 ps. The worst register-to-register path runs from the build
-controller of ckd_wgt into one of its lane multipliers, 46 cells deep. No
-reset net reaches a data pin: the bank requests of ckd_tdec's reorder RAMs,
-which had gated their flops with the synchronized reset and failed by up to
-29.4 ns in the run before, now come from their flops alone.
+.. list-table:: ``ckd_top`` timing before placement (``make synth``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Worst setup slack at WC
+     - 808.2 ps
+   * - Total negative setup slack
+     - 0 ps
+   * - Worst hold slack
+     - 40.3 ps
+   * - Worst clock gate enable slack
+     - 1,666.8 ps
+
+The block meets 2.78 ns before placement on every timed path. The worst
+register-to-register path runs from the build controller of ckd_wgt into one
+of its lane multipliers, 46 cells deep. No reset net reaches a data pin.
 
 .. list-table:: Worst setup path into each unit (``make synth``)
    :header-rows: 1
@@ -299,97 +306,19 @@ which had gated their flops with the synchronized reset and failed by up to
      - 46
      - ``u_wgt/u_build.u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build.g_lane[2].k1_q[25]$_DFFE_PP_/D``
 
-Every clock gate enable meets with at least 1,666.8 ps.
-
-Unit RAM choices
-----------------
-
-ckd_eq keeps its weights and per-PRB values in ``ckd_ram_sp`` arrays of 273
-and 1,092 words. With the last macro row allowed its own macro (see the leaf
-library chapter), each weight array is one 256 × 256 and one 64 × 256 macro
-instead of five 64 × 256 macros, and each value array ends in two 128 × 64
-macros instead of two 256 × 34 macros. The leakage below is the sum over the
-cells of the yosys netlist (``synth_stat.txt``) of their Liberty leakage,
-128.9 µW for every macro and the mean of the state-dependent values at the
-slow corner for a standard cell.
-
-.. list-table:: ckd_eq alone (``make synth SYNTH_TOPS=ckd_eq SYNTH_CORES=2``)
-   :header-rows: 1
-   :widths: 28 18 18
-
-   * - Figure
-     - Before
-     - After
-   * - Cells
-     - 184,910
-     - 187,441
-   * - Area (µm²)
-     - 60,212.6
-     - 46,533.9
-   * - Registers
-     - 7,308
-     - 7,284
-   * - Macros
-     - 40
-     - 28
-   * - Macro bits, of which 428,064 used
-     - 501,760 (85.3 %)
-     - 499,712 (85.7 %)
-   * - Leakage (µW)
-     - 5,547
-     - 4,001
-   * - Worst setup slack (ps)
-     - 641.7
-     - 660.0
+Memory choices
+--------------
 
 ckd_tdec keeps the delay banks of slots 4 and 5 (four banks of 15 words and
 four of 3 words, 36 bits each) in flops and every longer bank in a macro. As
-macros the eight banks are eight fakeregfile_32x46, which take 659.3 µm² and
-leak 1,031.2 µW by their Liberty files. In flops they hold 2,872 flip-flops of
-the kind that the flow maps (DFFHQx4_ASAP7_75t_R, 0.3645 µm² and 6.7 nW),
-which take 1,046.8 µm² and leak 19.2 µW, so by the Liberty figures of the
-flip-flops and the macros the flops are lower in area plus leakage (1,066
-against 1,690 in µm² plus µW). The whole unit, where the flop banks also need
-their read multiplexers and write enables, grows by 1,410 µm² and 14,810
-cells and leaks 990 µW less. Summed the same way, the unit is then 420 higher
-with flops than with macros. The flops are kept because the block puts power
-first, and the ``FlopBankWords`` threshold in ``ckd_tdec_stage`` moves them
-back.
-
-.. list-table:: ckd_tdec alone (``make synth SYNTH_TOPS=ckd_tdec SYNTH_CORES=2``)
-   :header-rows: 1
-   :widths: 28 18 18
-
-   * - Figure
-     - Banks in macros
-     - Banks in flops
-   * - Cells
-     - 182,358
-     - 197,168
-   * - Area (µm²)
-     - 41,269.7
-     - 42,679.7
-   * - Registers
-     - 7,921
-     - 10,793
-   * - Macros
-     - 75
-     - 67
-   * - Macro bits
-     - 519,680
-     - 507,904
-   * - Leakage (µW)
-     - 10,027
-     - 9,036
-   * - Worst setup slack (ps)
-     - 1,231.8
-     - 1,237.8
-
-Both unit runs keep the stage modules of the unit as modules of their own, as
-the flow of this chapter does. The run with the banks in macros also still
-gated the reorder RAM requests with the reset, which does not change a unit
-run because the reset is a port there.
-doc/known_issues.rst lists the size and timing work that is still open.
+macros the eight banks would be eight fakeregfile_32x46, 659.3 µm² and
+1,031.2 µW by their Liberty files. As flops they are 2,872 flip-flops of the
+kind that the flow maps (DFFHQx4_ASAP7_75t_R, 0.3645 µm² and 6.7 nW), about
+1,046.8 µm² and 19.2 µW before their read multiplexers and write enables. The
+flops are kept because the block puts leakage first, and the
+``FlopBankWords`` threshold in ``ckd_tdec_stage`` moves the banks back into
+macros. ckd_eq takes its weight arrays as one 256 × 256 and one 64 × 256
+macro each, as the leaf library chapter describes.
 
 Layout
 ------
@@ -423,9 +352,8 @@ machine, and its detailed routing needs more than 12 GB of free memory.
    * - Timing repair
      - The flow's defaults, which repair every violating endpoint, except
        that hold repair after clock tree synthesis may add buffers up to 40%
-       of the instances (``syn/pnr_cts.tcl``) instead of 20%. The first
-       ckd_cmd run stopped at the 20% limit with 8,066 hold buffers
-       inserted.
+       of the instances (``syn/pnr_cts.tcl``) instead of 20%, because ckd_cmd
+       needs more than 8,066 hold buffers.
    * - Reports
      - ``syn/pnr_timing.tcl`` runs in the flow after clock tree synthesis
        and after the final report.
@@ -466,7 +394,7 @@ synthesis (timing, area and power of ``4_cts_final.rpt``) while the routing
 is still running.
 
 ``ckd_top`` is not placed and routed. The detailed routing of ckd_dmrs took
-more than 12 GB for 32,000 cells, so the 1.67 million cells and macros of
+more than 12 GB for 32,000 cells, so the 1,549,393 cells and macros of
 ``ckd_top`` would need more than 500 GB by the same measure, against the
 24 GB of the build machines. The timing of the whole block is the synthesis
 figure above.
@@ -478,6 +406,8 @@ The figures below come from ``make pnr`` runs of the present RTL at 2.78 ns,
 as printed by ``make pnr-report-<unit>``. The slacks are those of the data
 pins, and the reset checks are those from ``rst_ni`` to the asynchronous set
 and clear pins. Cells are standard cells without fill, tap and decap cells.
+Neither unit has a routed figure. The routing of ckd_dmrs has not finished,
+and ckd_cmd stops in clock tree synthesis, as the known issues list.
 
 .. list-table:: Units after layout (``make pnr``)
    :header-rows: 1
@@ -487,8 +417,8 @@ and clear pins. Cells are standard cells without fill, tap and decap cells.
      - ckd_dmrs
      - ckd_cmd
    * - Stage of the figures
-     - clock tree
-     - placement
+     - clock tree synthesis
+     - detailed placement
    * - Setup WNS at WC
      - 1,085.4 ps
      - 816.4 ps (with recovery, both corners)
@@ -521,21 +451,9 @@ and clear pins. Cells are standard cells without fill, tap and decap cells.
      - not reported
 
 The ckd_dmrs figures are those of ``make pnr-report-ckd_dmrs PNR_STAGE=cts``.
-ckd_dmrs meets setup, hold and the reset checks after clock tree synthesis.
 Its global route has no overflow, and after global routing its worst setup
-slack is 877.4 ps (``5_global_route.rpt``). Its first detailed routing was
-stopped by the kernel for lack of memory at 12.1 GB, 80% through the first
-routing pass with 3,068 violations left, while other builds held most of the
-rest of the machine's memory. A second run of the detailed routing was stopped
-before it finished. A third run, at about 12 GB, finished the
-first pass with 5,055 violations in 22 minutes and was 90% through the second
-pass with 2,131 violations after 16 more minutes when it was stopped for
-time. Its routed figures are therefore not known yet. The pin access step of the router took 41 minutes on the loaded machine
-before global routing and runs again before detailed routing.
-
-The ckd_cmd figures are those of the flow's ``3_detailed_place.rpt`` and of
-its floorplan log, because the run stops in clock tree synthesis. In the
-first run, hold repair stopped at the resizer's limit of 8,066 buffers (20%
-of the instances). In the second, with the limit at 40%, it met hold with
-12,372 buffers, and the detailed placement that follows could not place 73
-of them (DPL-0036). doc/known_issues.rst lists this miss.
+slack is 877.4 ps (``5_global_route.rpt``). The ckd_cmd figures are those of
+the flow's ``3_detailed_place.rpt`` and of its floorplan log, with ideal
+clocks. Hold repair of ckd_cmd after clock tree synthesis meets hold with
+12,372 buffers at the 40% limit, and the detailed placement that follows
+cannot place 73 of them (DPL-0036).
