@@ -2,14 +2,13 @@ Design review
 =============
 
 The architecture was reviewed before any RTL by reviewers who had no part in
-it and worked from the requirements and the plan alone. A second reading of the
-plan and the requirements added DR-12 and DR-13. DR-14 covers the ckd_wgt
-schedule of one solve every 32 cycles on shared engines, and DR-15 the order
-in which ckd_tdec places the stages of a transform on its slots, which the plan
-left open. Each finding below was checked against the plan and the plan was
-changed as stated. The last two columns name
-the tests, assertions or proofs that cover the finding and give their last
-result on the design as it stands, with the make target that ran them.
+it and worked from the requirements and the plan alone. DR-14 covers the
+ckd_wgt schedule of one solve every 32 cycles on shared engines, and DR-15 the
+placement of transform stages on the ckd_tdec slots, both of which changed the
+architecture and had the same review. Each finding was checked against the
+plan, and the plan was changed as stated. The last two columns name the tests,
+assertions or proofs that cover the finding and their result on the present
+design, with the make target that ran them.
 
 .. list-table::
    :header-rows: 1
@@ -35,12 +34,11 @@ result on the design as it stands, with the make target that ran them.
        top-level test ``coef_job``; proof ``top`` gate with its invariants
        (gate_inv and gate_rest); the 22 assertions also run in the proof
        harness under Verilator.
-     - Assertions hold in every top-level test run and ``coef_job`` passes
+     - Assertions hold in every top-level test and ``coef_job`` passes
        (``make tb-test``). The harness runs hold every assertion (``make
-       formal-sim``). The proof fails: the invariants make 15 of the 22
-       assertions inductive and k-induction proves them (``make
-       formal-ci``), while the seven estimation streams stay undecided
-       (``make formal``).
+       formal-sim``). The proof fails: gate_inv and est_chain prove 17 of the
+       22 assertions unbounded, and pilot, slope, resid, resid_est and chan
+       stay undecided (``make formal``).
    * - DR-2
      - The timing slope stopped in tint, so eq had nothing to restore the ramp
        with and every RE kept a phase of θ·k (0.19 rad per subcarrier at 1 µs).
@@ -69,13 +67,11 @@ result on the design as it stands, with the make target that ran them.
        models. Top-level case ``case_cdm_pairs_timing_1us`` against the
        model: CDM pairs of type 1, type 2 and double-symbol DMRS at timing
        offsets of 0.9 to 1 µs of either sign, one pair with unequal slopes.
-     - Both pass (``make model-test``, ``make tb-test``). The case was run
-       once on two copies of the RTL and failed on both: one with the ckd_ls
-       slope held at zero, which skips the pass-2 rotation, and one that
-       rotates both values of a type 1 CDM pair by the phase at its centre,
-       which is despreading before ramp removal. With the second, the SINR
-       report of the first job fell from 41.0 and 42.1 dB to 14.7 and
-       14.6 dB, as the fixed-point model gives with the same change.
+     - Both pass (``make model-test``, ``make tb-test``). The case fails on
+       an RTL copy with the ckd_ls slope held at zero and on one that
+       despreads before removing the ramp, where the SINR report of the first
+       job falls from 41.0 and 42.1 dB to 14.7 and 14.6 dB, as the
+       fixed-point model gives with the same change.
    * - DR-5
      - A reset in mid-traffic would strand an open write burst and outstanding
        reads if the interconnect kept running; a fatal error could let a late
