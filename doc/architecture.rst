@@ -321,7 +321,7 @@ closes. Every run holds at least four REs, so the read that opens the next
 run never falls in that cycle, and an assertion checks it. The covariance
 is served from the RAM word of the requested group by two normalization
 lanes over eight beats. A response takes about 16 cycles from the request, and
-a repeated group is answered at once, which keeps up with one solve every 27
+a repeated group is answered at once, which keeps up with one solve every 32
 cycles. A build for a single PRB keeps a two-word covariance RAM, because the
 RAM wrappers need two words.
 
@@ -388,14 +388,32 @@ Rates and cycle budget
    * - ckd_dmrs
      - every layer positioned at any start subcarrier within 32 cycles
 
-The budget of the full-band job (273 PRBs, four layers, type 1, mapping type A
-at symbol 2 with one additional position at 11, 12 data symbols) is about
-63,000 cycles against the 90,000 allowed: descriptor fetch 300, estimation
-14,000 (2 positions × 2 passes × 3,276 RE positions with fill and drain), CFO
-600, weights of segment 0 8,736 (273 solves × 32), detection 39,312
-(12 × 3,276, segment 1 solved in parallel) and the last responses with the
-record 300. The margin absorbs write backpressure, because four 256QAM layers
-need one write beat every cycle.
+The budget of the use case 1 job (273 PRBs, four layers, type 1, mapping type
+A at symbol 2 with one additional position at 11, 12 data symbols) is below.
+The margin absorbs write backpressure, because four 256QAM layers need one
+write beat every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - descriptor fetch
+     - 300
+   * - estimation, 2 positions × 2 passes × 3,276 RE positions with fill and
+       drain
+     - 14,000
+   * - CFO
+     - 600
+   * - weights of segment 0, 273 solves × 32
+     - 8,736
+   * - detection, 12 × 3,276 RE positions, segment 1 solved in parallel
+     - 39,312
+   * - last responses and the record
+     - 300
+   * - total, against the limit of 90,000
+     - about 63,000
 
 Memories
 --------
@@ -621,7 +639,7 @@ the PRB on. The word of the fourth layer arrives in time for the exponent shift
 of that RE. The 28 macros of both banks hold 499,712 bits, of which 428,064 are
 used (86 %). A PRB transfer from
 ckd_wgt writes one value word per cycle, so ckd_eq holds it for three cycles,
-which the 27-cycle solve interval hides.
+which the 32-cycle solve interval hides.
 
 The CFO drift over the distance to the position is the same for every RE of a
 PRB, so it is formed when the value word is read, on one multiplier for the

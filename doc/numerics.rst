@@ -2,10 +2,10 @@ Numerics
 ========
 
 Every datapath value in Chickadee-PUSCH is a two's complement or unsigned
-integer with a fixed binary point. This chapter gives each stage's formats,
-rounding and saturation exactly once. A fixed-point model that follows it
+integer with a fixed binary point. Each stage's formats, rounding and
+saturation are given once below. A fixed-point model that follows them
 matches the RTL bit for bit, and a double-precision model that replaces every
-``rnd``, ``sat`` and table lookup below by exact arithmetic runs the same
+``rnd``, ``sat`` and table lookup by exact arithmetic runs the same
 algorithm.
 
 Notation
