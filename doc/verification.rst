@@ -672,8 +672,9 @@ the gate_inv task of the top level.
      - FAIL: no trace up to step 77, limit reached in step 78 at 0.18 GB
    * - ``top`` est_lemmas
      - the seven gate assertions that gate_inv leaves open
-     - the est model with the idle lemmas assumed; abc pdr, 1,200 s
-     - FAIL: undecided at pdr frame 20, none proved, 0.33 GB
+     - the est model without the est_chain invariants; abc pdr, 1,200 s
+     - FAIL: undecided at pdr frame 20, none proved, 0.33 GB, in a run with
+       the idle lemmas only
    * - ``top`` gate
      - the open gate assertions one task each, then all of them bounded
        (`Gate proof`_)
@@ -1558,8 +1559,8 @@ Not run
   not in its figures.
 * The gate proof leaves five of 22 assertions undecided, est_chain has no
   cover trace, and the completion bound is undecided (see `Formal proofs`_).
-  ``make formal`` runs past ten minutes on these, so only ``formal-ci`` is in
-  ``make test``.
+  The top-level tasks outside ``formal-ci`` take from about 8 to 45 minutes
+  each with their model builds, so they are not part of ``make test``.
 * The ``phase`` task has not been run on the present harness, and the
   ``cover``, ``reduced`` and ``pdr`` tasks of ``completion.sby`` are run by
   hand only.
