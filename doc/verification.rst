@@ -94,50 +94,50 @@ rules`_ are exercised.
    * - Bench
      - Checks beyond the common ones
    * - ``lib``
-     - the leaf library, as the leaf library chapter lists
+     - The leaf library cases of the leaf library chapter.
    * - ``cmd``
-     - aborts of a running job one cycle before, in and after its commit
-       cycle; an abort in the same cycle as a read error; an abort of a job
-       whose own descriptor fetch is in flight, which sets no status bit, is
-       recorded ABORTED ahead of its validation error and never reaches the
-       datapath; a descriptor fetch error placed on each of the eight beats
-       in the cycle in which ckd_dma takes a waiting fetch
-       (``test_fatal_fetch_race``); the clock enables of ckd_wgt, ckd_tint and
-       ckd_cov low within four cycles of the last solve once those units
-       report idle
+     - Aborts of a running job one cycle before, in and after its commit
+       cycle, and in the same cycle as a read error. An abort of a job whose
+       own descriptor fetch is in flight sets no status bit, is recorded
+       ABORTED ahead of its validation error and never reaches the datapath.
+       A descriptor fetch error is placed on each of the eight beats in the
+       cycle in which ckd_dma takes a waiting fetch
+       (``test_fatal_fetch_race``). The clock enables of ckd_wgt, ckd_tint and
+       ckd_cov must be low within four cycles of the last solve once those
+       units report idle.
    * - ``decode``
-     - the decoder on the shipped configuration and on a build with MaxPrbs
-       100, whose vectors break the MaxPrbs rule with PRB ranges inside the
-       carrier; segment ties, double symbol included (DR-13)
+     - The vectors run on the shipped configuration and on a build with
+       MaxPrbs 100, whose vectors break the MaxPrbs rule with PRB ranges inside
+       the carrier. They include segment ties, double symbol too (DR-13).
    * - ``regs``
-     - every macro of ``sw/ckd_regs.h`` against ``ckd_pkg``
+     - Every macro of ``sw/ckd_regs.h`` against ``ckd_pkg``.
    * - ``dma``
-     - packed grid rows at every antenna offset modulo 32 (DR-9)
+     - Packed grid rows at every antenna offset modulo 32 (DR-9).
    * - ``dmrs``
-     - pilots against py3gpp at the largest CRB (DR-8);
-       ``dr10_largest_270prb`` and ``dr10_full_last_beat_240prb``, in which
-       every fill beat of a symbol is taken one cycle after the one before it
-       and every value reaches its pilot (DR-10)
+     - Pilots against py3gpp at the largest CRB (DR-8). In
+       ``dr10_largest_270prb`` and ``dr10_full_last_beat_240prb`` every fill
+       beat of a symbol is taken one cycle after the one before it, and every
+       value reaches its pilot (DR-10).
    * - ``ls``, ``fint``, ``tint``, ``cov``, ``eq``
-     - every output against the fixed-point model; in the ckd_fint bench a
-       full-rate four-position job must end its last estimate within 48
-       cycles of an ideal unit
+     - Every output against the fixed-point model. In the ckd_fint bench a
+       full-rate four-position job must end its last estimate within 48 cycles
+       of an ideal unit.
    * - ``wgt``
-     - bit-exact against the fixed-point solve and within
-       2^-10 + 2^10 / λmin(An) of a double-precision solve; the first job of
-       each of the five runs goes at full rate and fails if two PRB transfers
-       are more than 32 cycles apart; one run (seed 5) starts a one-layer job
-       from random state
+     - Bit-exact against the fixed-point solve and within 2^-10 + 2^10 /
+       λmin(An) of a double-precision solve. The first job of each of the five
+       runs goes at full rate and fails if two PRB transfers are more than 32
+       cycles apart. One run (seed 5) starts a one-layer job from random state.
    * - ``llr``
-     - every LLR byte against its own reference of the LLR section of the
-       numerics chapter; the generator fails unless the checked REs include a
+     - Every LLR byte against its own reference of the LLR section of the
+       numerics chapter. The generator fails unless the checked REs include a
        zero gain, a gain below 2^11, the largest SINR and a gain mantissa that
-       rounds to 4096; a job without data symbols, the most negative timing
-       slope, and transfers without data inside a symbol
+       rounds to 4096. The stimulus holds a job without data symbols, the
+       most negative timing slope, and transfers without data inside a
+       symbol.
    * - ``tdec``
-     - all 53 sizes N = 2^a·3^b·5^c up to 273, bit for bit against the
+     - All 53 sizes N = 2^a·3^b·5^c up to 273, bit for bit against the
        fixed-point model and below −55 dB of error against ``numpy.fft``,
-       with two seeds (DR-15)
+       with two seeds (DR-15).
 
 Top-level testbench
 -------------------
@@ -1016,30 +1016,31 @@ queued jobs that an abort names.
    * - Group
      - Assertions
    * - Ring order
-     - each fetch reads the next ring index; STATUS.QUEUE equals the ghost
-       count; DRING_CONS is the oldest index without a record plus that count
+     - Each fetch reads the next ring index. STATUS.QUEUE equals the ghost
+       count. DRING_CONS is the oldest index without a record plus that count
        whenever the block is enabled without FATAL or an error response, and
-       when it is idle; the count is zero when STATUS.IDLE is set and when
-       the ring registers are rewritten; every record is that of the oldest
-       job in the block
+       when it is idle. The count is zero when STATUS.IDLE is set and when the
+       ring registers are rewritten. Every record is that of the oldest job in
+       the block.
    * - Abort
-     - ABORT_MISS is set exactly when the abort names no job in the block;
-       ABORT_LATE only for the running job; a marked queued job gets no
-       command and an ABORTED record; an ABORTED record belongs to a marked
-       job or to a running job that an abort reached; a running job aborted
-       before its commit ends ABORTED or BUS_ERROR
+     - ABORT_MISS is set exactly when the abort names no job in the block.
+       ABORT_LATE is set only for the running job. A marked queued job gets no command
+       and an ABORTED record. An ABORTED record belongs to a marked job or to a
+       running job that an abort reached. A running job aborted before its
+       commit ends ABORTED or BUS_ERROR.
    * - Fatal error
-     - no record request after a descriptor fetch or record write error
-       while FATAL stays set, and no descriptor request while FATAL is set
+     - No record request follows a descriptor fetch or record write error
+       while FATAL stays set, and no descriptor request is raised while FATAL
+       is set.
    * - One job at a time
-     - every command and flush belongs to the oldest job while it runs; an OK
-       record follows both the report and the commit
+     - Every command and flush belongs to the oldest job while it runs. An OK
+       record follows both the report and the commit.
    * - Completion ring
      - CRING_PROD advances once per record written, never onto CRING_CONS,
-       and the record is placed at CRING_PROD
+       and the record is placed at CRING_PROD.
    * - Helper invariants
-     - the ghost counts match the ring's counters, the sequencer's record
-       wait and index, and the stored indices and abort marks
+     - The ghost counts match the ring's counters, the sequencer's record
+       wait and index, and the stored indices and abort marks.
 
 The completion ring property depends on the firmware rule for CRING_CONS, and
 the abort outcomes on the ghost marks, so they have no concurrent assertion
