@@ -22,12 +22,10 @@ Failing tests
 
 * ``make formal``, proof ``top`` gate. The gate assertions of pilot, slope,
   resid, resid_est and chan are undecided, because each needs a fact that no
-  unit lemma states yet (see the verification chapter, Estimation streams).
-  The gate property holds in every simulation through the concurrent
-  assertions in ``ckd_top``.
-* ``make formal``, task est_cover. Its cover trace is not reached within its
-  1,500 s limit, so the est_chain proof of grid_est and ls is not shown to be
-  free of vacuity.
+  unit lemma states yet, and est_cover reaches no trace within its limit, so
+  the est_chain proof of grid_est and ls is not shown to be free of vacuity.
+  The gate property holds in every simulation through the assertions in
+  ``ckd_top``.
 * ``make formal``, proof ``top`` completion. The completion bound of 1,100
   cycles for a one-PRB job is undecided, because abc bmc3 runs out of memory
   in the one check that decides it (frame 1,129, 13.2 GB resident under a
