@@ -452,8 +452,8 @@ is never loaded with a disabled lane's values".
    * - Unit
      - Assertions and the operands they check
    * - ckd_dmrs
-     - ``g_held`` in ckd_dmrs_cinit and ckd_dmrs_gold, the c_init and Gold
-       operands of an unused layer
+     - ``g_held`` in ckd_dmrs_cinit and ckd_dmrs_gold, the operands of an
+       unused lane
    * - ckd_ls
      - ``g_slope_held``, the slope of a disabled layer; ``g_held``, the ramp
        phase and rotator operands of a slot without used layers and each
@@ -468,8 +468,8 @@ is never loaded with a disabled lane's values".
        multipliers, loaded only from enabled lanes
    * - ckd_cov
      - ``g_held`` in ckd_cov_resid, the residual pipeline of a disabled
-       antenna, the layer 0 products of a disabled lane and the other pilot
-       terms; ``g_held`` and ``g_pair_held``, the squares and pair products
+       antenna, the layer 0 products of a disabled lane and the pilot terms
+       of the other disabled lanes; ``g_held`` and ``g_pair_held``, the squares and pair products
        of a disabled antenna
    * - ckd_wgt
      - ``layer_multiplier_held`` and ``lane_operand_held`` in ckd_wgt_build
