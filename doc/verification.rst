@@ -501,10 +501,9 @@ enabled exactly when its port accesses one of its addresses. They run in the
 leaf-library bench, whose RAM cases tile up to nine macro rows, and in every
 bench and test that holds a macro array.
 
-In ``prb_position`` the jobs took 5,830, 5,827 and 5,815 cycles, the unit
-counters differed by at most 15 cycles, and every job made 48,560 macro
-selects (``make tb-test``). One cycle per unallocated PRB would put 249
-cycles between the lower and the upper edge. The positions fall differently
+In ``prb_position`` every job makes 48,560 macro selects (``make tb-test``),
+and its cycles are given under `Results`_. One cycle per unallocated PRB would
+put 249 cycles between the lower and the upper edge. The positions fall differently
 on beats and 4 KB pages, so the gather can split their rows into different
 bursts, although each reads 2,336 grid beats.
 
@@ -1292,7 +1291,7 @@ non-building row. At most two rows may carry a waiver. ``MUTANT_JOBS`` sets
 the parallel jobs (half the cores by default), and a row takes 25 s to 5
 minutes, most of it the bench's build.
 
-Results
+Outcome
 ~~~~~~~
 
 .. table:: Mutant results (``make mutants``)
@@ -1537,21 +1536,6 @@ Results
    * - ckd_tdec sizes, bit-exact and below −55 dB
      - 53 of 53
      - ``make unit-test``, ``dv/unit/tdec``
-   * - Line and branch coverage of the top-level tests (target 90 %)
-     - 96.7 % and 95.8 %, every unit at or above 90 %
-     - ``make coverage``
-   * - Functional cover bins
-     - 206 of 208, two waived
-     - ``make coverage``
-   * - Mutants
-     - 42 killed, 2 proved equivalent, 2 waived, of 46
-     - ``make mutants``
-   * - Gate assertions proved unbounded
-     - 17 of 22
-     - ``make formal``
-   * - Completion bound of a one-PRB job (1,100 cycles)
-     - undecided
-     - ``make formal``
 
 Not run
 -------
