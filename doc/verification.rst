@@ -797,9 +797,10 @@ doorbell to the job's start            52      one 8-beat descriptor burst, the
 start to the first gather of pass 2    294     the 112-cycle copy of the FIR
                                                bank after the 256-cycle clear
                                                of the coefficient RAM
-pass 2, to the last channel estimate   112     8 bursts of 12 beats in all
-                                               (81), the last RE into ckd_ls
-                                               (10), ckd_ls and ckd_fint (21)
+pass 2, to the last channel estimate   112     the gather command and 8
+                                               bursts of 12 beats in all (81),
+                                               the last RE into ckd_ls (10),
+                                               ckd_ls and ckd_fint (21)
 weights, to the last segment header    336     first responses (42), first
                                                solve (191), three more solves
                                                with the last one held for a
