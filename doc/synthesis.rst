@@ -350,13 +350,23 @@ machine, and its detailed routing needs more than 12 GB of free memory.
      - The platform's placement density of 0.60 and its pin layers (M4 and
        M5). Pins and macros are placed by the flow.
    * - Timing repair
-     - The flow's defaults, which repair every violating endpoint, except
-       that hold repair after clock tree synthesis may add buffers up to 40%
-       of the instances (``syn/pnr_cts.tcl``) instead of 20%, because ckd_cmd
-       needs more than 8,066 hold buffers.
+     - The flow's defaults, which repair every violating endpoint and add
+       hold buffers up to 20% of the instances.
    * - Reports
      - ``syn/pnr_timing.tcl`` runs in the flow after clock tree synthesis
        and after the final report.
+
+The input delays of a unit run count from the clock at one standard-cell
+flop of the unit (``-reference_pin`` in ``syn/constraints.sdc``) instead of
+the ideal clock. In ``ckd_top`` the flops that launch a unit's inputs sit on
+a clock tree built to the same insertion delay as the unit's own (about 240
+to 290 ps at WC and 145 to 180 ps at BC in ckd_dmrs), so once the tree is
+built the launch follows it at each corner, and hold repair covers only the
+skew between sinks. Before the tree is built the pin sees the ideal clock,
+and the synthesis figures are unchanged by it. With the ideal clock as the
+reference, hold repair of ckd_dmrs added 3,576 buffers, most of them behind
+input ports. The output delays stay on the ideal clock, which is pessimistic
+for setup by the insertion delay of the unit's tree.
 
 A unit's ``rst_ni`` is driven in ``ckd_top`` by the second flop of the reset
 synchronizer. In a unit run it is therefore an input with the delays of any
@@ -365,15 +375,6 @@ flop) and no false path. Before placement it is one net with a load on every
 flop of the unit and fails its recovery checks. The flow buffers it in
 placement, and its recovery and removal checks at every asynchronous set and
 clear pin are timed from the clock tree onwards.
-
-The input and output delays are set against the ideal clock, while the
-registers of a unit see the insertion delay of its clock tree (about 320 to
-380 ps at WC in ckd_dmrs). The 50 ps minimum input delay therefore leaves
-the short paths from the input ports short of hold at BC, and the flow
-inserts hold buffers on them after clock tree synthesis (5,259 in ckd_dmrs,
-most of them behind input ports). In ``ckd_top`` the launching flops see the
-same clock tree, so these buffers come from the unit constraints rather than
-from the design.
 
 The timing script writes ``4_cts_timing.rpt`` and ``6_finish_timing.rpt``
 to ``build/pnr/reports/asap7/<unit>/base/``. Each holds the standard cell
