@@ -83,6 +83,10 @@ Weaknesses
   written at least once" is checked in simulation only.
 * The flip-flops without reset are listed only for the completion model. The
   datapaths that the model cuts hold further flip-flops without reset.
+* The output delays of a unit layout are set against the ideal clock, so the
+  hold check of a unit output leaves out the clock tree of the capturing flop
+  in ``ckd_top``. A flop that drives an output directly has its
+  clock-to-output delay as hold margin, less the skew between the trees.
 * Internal stream readies of ckd_cmd, ckd_dmrs and ckd_dma can be high while
   the block is in reset. No port of the block accepts a transfer then.
 * After a descriptor fetch error while a job runs, DRING_CONS points one past

@@ -365,8 +365,11 @@ built the launch follows it at each corner, and hold repair covers only the
 skew between sinks. Before the tree is built the pin sees the ideal clock,
 and the synthesis figures are unchanged by it. With the ideal clock as the
 reference, hold repair of ckd_dmrs added 3,576 buffers, most of them behind
-input ports. The output delays stay on the ideal clock, which is pessimistic
-for setup by the insertion delay of the unit's tree.
+input ports. The output delays stay on the ideal clock. That is pessimistic
+for setup by the insertion delay of the unit's tree, and leaves the insertion
+delay of the capturing flop in ``ckd_top`` out of the hold check of a unit
+output, so the hold margin of a unit output is known only up to the skew
+between the two trees.
 
 A unit's ``rst_ni`` is driven in ``ckd_top`` by the second flop of the reset
 synchronizer. In a unit run it is therefore an input with the delays of any
