@@ -387,10 +387,21 @@ module ckd_dma
   ))
   else $error("ckd_dma: grid stream changed while stalled");
 
-  idle_means_nothing_outstanding :
+  // the gather and the sequence lane answer for their own buffers
+  idle_holds_no_work :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    idle_o |-> (reads_outstanding == '0) && (writes_outstanding == '0))
-  else $error("ckd_dma: idle with transactions outstanding");
+    idle_o |-> (reads_outstanding == '0) && (writes_outstanding == '0) &&
+        !u_read.ar_valid_q && !u_read.r_valid_q && !u_read.desc_outstanding_q &&
+        (u_read.grid_outstanding == '0) && (u_read.seq_outstanding_q == '0) &&
+        gather_idle && u_seq.lane_idle && !u_seq.a_valid_q && !u_seq.b_valid_q &&
+        (u_seq.cmd_count == '0) &&
+        (abort_i || ((u_seq.info_count == '0) && !u_seq.head_valid && !u_seq.carry_valid_q)) &&
+        !u_pack.placed_valid_q && !u_pack.flush_pending_q && (u_pack.fill_q == '0) &&
+        !u_write.aw_valid_q && !u_write.w_valid_q && !u_write.b_valid_q &&
+        !u_write.record_issued_q && (u_write.burst_count == '0) &&
+        (u_write.llr_outstanding_q == '0) &&
+        (u_write.write_pointer_q == u_write.read_pointer_q))
+  else $error("ckd_dma: idle while a buffer, burst or response still holds work");
 `endif
 
 endmodule
