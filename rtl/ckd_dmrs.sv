@@ -520,6 +520,13 @@ module ckd_dmrs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o && !pilot_cmd_valid_i && !seq_fill_valid_i |=> idle_o)
   else $error("ckd_dmrs: left idle without input");
+
+  idle_holds_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> (prep_state_q == PrepIdle) && (u_cinit.valid_q == '0) && !u_jump.busy_q &&
+        !u_jump.done_q && !emit_valid_q && !b_valid_q && !u_skid.out_valid_q &&
+        !u_skid.skid_valid_q && (u_seq.full_q == '0) && (u_seq.fill_word_q == '0))
+  else $error("ckd_dmrs: idle while a command, a pilot or a sequence bank still holds work");
 `endif
 
 endmodule
