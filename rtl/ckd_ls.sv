@@ -956,6 +956,12 @@ module ckd_ls
     idle_o && !(grid_valid_i && pilot_valid_i) |=> idle_o)
   else $error("ckd_ls: left idle without input");
 
+  idle_holds_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> (valid_q == '0) && !emit_q && !u_ls_skid.out_valid_q &&
+        !u_ls_skid.skid_valid_q && !u_resid_skid.out_valid_q && !u_resid_skid.skid_valid_q)
+  else $error("ckd_ls: idle while an RE or an output still holds work");
+
   // last entry of the second estimation pass in and out, and entries taken after it
   logic est_end_in_q;
   logic est_late_q;
