@@ -628,6 +628,30 @@ module ckd_tint
       {chan_valid_i, chan_req_valid_i, chan_rsp_ready_i}
   ))
   else $error("ckd_tint: handshake input is unknown");
+
+  logic sweep_busy;
+  logic cfo_slots_busy;
+
+  always_comb begin
+    sweep_busy = 1'b0;
+    for (int unsigned stage = 0; stage < SweepStages; stage++) begin
+      sweep_busy = sweep_busy || tag_q[stage].valid;
+    end
+    cfo_slots_busy = u_cfo.scale_slot_q.valid;
+    for (int unsigned stage = 0; stage < $size(u_cfo.slot_q); stage++) begin
+      cfo_slots_busy = cfo_slots_busy || u_cfo.slot_q[stage].valid;
+    end
+  end
+
+  // samples left in the cordic by a flush are dropped (ckd_tint_cfo), so only those of the
+  // running job count
+  idle_holds_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> (state_q != TintCollect) && (state_q != TintDrain) && !sweep_busy &&
+        !finish_valid_q && (finish_wait_q == '0) && !u_cfo.reduce_valid_q &&
+        !u_cfo.cordic_in_valid_q && !u_cfo.serial_q && !cfo_slots_busy && !u_cfo.cfo_valid_q &&
+        ((u_cfo.cordic_flight_q & ~u_cfo.cordic_stale_q) == '0) && !rsp_valid_q)
+  else $error("ckd_tint: idle while a sweep, a CFO or a response still holds work");
 `endif
 
 endmodule

@@ -206,7 +206,17 @@ module tb_ckd_tint;
         flushed  = 1'b1;
       end else if (current.field[6] != 0) begin
         send_chan(current, immediate);
-        repeat ($urandom_range(20)) @(posedge clk);
+        if ($urandom_range(1) == 1) begin
+          repeat ($urandom_range(20)) @(posedge clk);
+        end else begin
+          // flush while the cordic of the CFO stage holds samples, which it keeps through the
+          // flush and drops later
+          for (int wait_cycles = 0; wait_cycles < 40; wait_cycles++) begin
+            if (dut.u_cfo.cordic_flight_q != '0) break;
+            @(posedge clk);
+          end
+          repeat ($urandom_range(3)) @(posedge clk);
+        end
         flush <= 1'b1;
         aborts++;
         @(posedge clk);
