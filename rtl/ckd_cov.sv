@@ -503,6 +503,7 @@ module ckd_cov
   logic [4:0] length_full_q;
   logic [4:0] length_last_q;
   logic recip_valid;
+  logic recip_result;
   logic [15:0] recip_y;
   logic recip_second_q;
   logic recip_done_q;
@@ -546,7 +547,7 @@ module ckd_cov
       if (accept) begin
         recip_done_q   <= 1'b0;
         recip_second_q <= 1'b0;
-      end else if (recip_valid) begin
+      end else if (recip_result) begin
         recip_second_q <= 1'b1;
         recip_done_q   <= recip_second_q;
       end
@@ -564,7 +565,7 @@ module ckd_cov
       length_full_q   <= 5'd16 - full_zeros;
       length_last_q   <= 5'd16 - last_zeros;
     end
-    if (recip_valid) begin
+    if (recip_result) begin
       if (recip_second_q) begin
         inverse_last_q <= recip_y;
       end else begin
@@ -583,6 +584,11 @@ module ckd_cov
       .y_o    (recip_y)
   );
 
+  // The reciprocal has no flush, so a flush in the finish step leaves samples in it that
+  // come out in the flush's tail or after the next job opens the gate. Only results in the
+  // finish step are taken.
+  assign recip_result = recip_valid && (state_q == CovFinish);
+
   logic pipeline_valid;
 
   always_comb begin
@@ -592,7 +598,7 @@ module ckd_cov
     end
   end
 
-  assign enter_serve = (state_q == CovFinish) && recip_done_q && !(|setup_q) && !recip_valid
+  assign enter_serve = (state_q == CovFinish) && recip_done_q && !(|setup_q) && !recip_result
       && !pipeline_valid && !final_q;
 
   // covariance service
@@ -636,7 +642,8 @@ module ckd_cov
       .idle_o        (serve_idle)
   );
 
-  assign idle_o = (state_q != CovFinish) && !pipeline_valid && serve_idle;
+  // a group sum that waits in run_q for its write counts as work
+  assign idle_o = (state_q != CovFinish) && !pipeline_valid && !have_run_q && serve_idle;
 
 `ifndef SYNTHESIS
   write_without_read :
@@ -717,6 +724,21 @@ module ckd_cov
       {resid_est_valid_i, cov_req_valid_i, cov_rsp_ready_i}
   ))
   else $error("ckd_cov: handshake input is unknown");
+
+  logic norm_busy;
+
+  always_comb begin
+    norm_busy = u_norm.busy_q || u_norm.word_load_q || u_norm.beat_active_q || u_norm.rsp_valid_q;
+    for (int unsigned stage = 0; stage < $size(u_norm.tag_q); stage++) begin
+      norm_busy = norm_busy || u_norm.tag_q[stage].valid;
+    end
+  end
+
+  idle_holds_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> (state_q != CovFinish) && !pipeline_valid && (setup_q == '0) && !final_q &&
+        !have_run_q && !norm_busy)
+  else $error("ckd_cov: idle while a residual, a reciprocal or a response still holds work");
 `endif
 
 endmodule
