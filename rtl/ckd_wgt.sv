@@ -267,6 +267,15 @@ module ckd_wgt
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     idle_o |-> !weights_valid_o && !chan_req_valid_o && !cov_req_valid_o)
   else $error("ckd_wgt: transfer while idle");
+
+  idle_holds_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> u_seq.idle_o && !u_seq.chan_pending_q &&
+        !u_seq.cov_pending_q && (32'(u_seq.credits_q) == InFlight) && (tag_count == '0) &&
+        !u_build.u_ctrl.full_q && (u_ldl.full_q == '0) && !u_subst.forward_full_q &&
+        !u_subst.back_full_q && !u_out.u_ctrl.full_q && !u_out.header_q &&
+        !u_out.u_mean.u_ctrl.full_q && (h_count_q == '0))
+  else $error("ckd_wgt: idle while a request, a solve or a weights transfer still holds work");
 `endif
 
 endmodule
