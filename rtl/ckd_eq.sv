@@ -651,7 +651,8 @@ module ckd_eq
     pipeline_empty = (valid_q == '0);
   end
 
-  assign idle_o = pipeline_empty && !skid_valid && (busy_q == '0);
+  // a prb transfer half written into the meta words counts as work
+  assign idle_o = pipeline_empty && !skid_valid && (busy_q == '0) && (write_layer_q == '0);
 
 `ifndef SYNTHESIS
   grid_held :
@@ -811,6 +812,12 @@ module ckd_eq
     ))
     else $error("ckd_eq: disabled layer multiplier operands moved");
   end
+
+  idle_holds_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> (valid_q == '0) && !meta_active_q && !u_skid.out_valid_q && !u_skid.skid_valid_q &&
+        (busy_q == '0) && (complete_q == '0) && (write_layer_q == '0))
+  else $error("ckd_eq: idle while an RE, a weights transfer or a bank still holds work");
 `endif
 
 endmodule
