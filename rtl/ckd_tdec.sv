@@ -370,6 +370,15 @@ module ckd_tdec
       out_valid_o |-> (out_o.x[layer] == '0) && (out_o.sinr[layer] == '0))
     else $error("ckd_tdec: a layer other than 0 reaches the output");
   end
+
+  idle_holds_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> !port_ended_q && !u_input.out_valid_q && !u_input.skid_valid_q && !ending_q &&
+        (in_count_q == out_count_q) && (symbol_count_q == '0) && (entry_count == '0) &&
+        (u_reorder.full_q == '0) && !u_reorder.issue_q && !u_reorder.fetch_q &&
+        (u_reorder.out_count == '0) && !u_reorder.port_request_q[0] &&
+        !u_reorder.port_request_q[1])
+  else $error("ckd_tdec: idle while a sample, a symbol or an output still holds work");
 `endif
 
 endmodule
