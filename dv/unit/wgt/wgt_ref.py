@@ -273,8 +273,10 @@ def random_case(rng, kind, na, nl, g):
     return hp, r
 
 
-# full-rate job, edge-case job, and a full-carrier dft-s-ofdm job
-PRB_COUNTS = {0: 24, 1: 8, 5: 273}
+# full-rate job, edge-case job, a full-carrier dft-s-ofdm job, and a job of one solve whose
+# tag waits alone for its responses
+PRB_COUNTS = {0: 24, 1: 8, 5: 273, 6: 1}
+SEGMENTS = {6: 4}
 
 KINDS = ["normal"] * 6 + ["high"] * 2 + ["rank", "zero", "saturated"]
 EDGE_KINDS = ["zero", "rank", "saturated", "high"]
@@ -297,7 +299,7 @@ def make_job(rng, index, first_layers=4):
         "prbs": PRB_COUNTS.get(index, int(rng.integers(1, 9))),
         "dmrs_scale": int(rng.choice([32768, int(rng.integers(16384, 65536))])),
         "cov_log2": int(rng.integers(0, 3)) if index > 1 else 1,
-        "segments": int(rng.integers(1, 16)) if index else 3,
+        "segments": SEGMENTS.get(index, int(rng.integers(1, 16)) if index else 3),
         "time2": [int(v) for v in sorted(rng.choice(range(28), 4, replace=False))],
         "slope": [int(rng.integers(-2 ** 23, 2 ** 23)) for _ in range(LAYERS)],
         "rsrp": [int(rng.integers(0, 2 ** 47)) for _ in range(LAYERS)],
