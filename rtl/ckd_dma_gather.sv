@@ -349,7 +349,7 @@ module ckd_dma_gather
       .head_valid_o (lane_valid),
       .head_pop_i   (lane_pop),
       .head_data_o  (lane_beat),
-      .issue_idle_o (lanes_idle)
+      .idle_o       (lanes_idle)
   );
 
   // realignment and output
@@ -443,7 +443,8 @@ module ckd_dma_gather
   assign grid_valid_o = out_valid_q;
   assign grid_o = out_q;
 
-  // the entry held through an abort does not keep the drain waiting on its consumer
+  // the entry held through an abort does not keep the drain waiting on its consumer, and the
+  // abort empties the read buffers, so the drain ends
   assign idle_o = !a_valid_q && !b_valid_q && !c_valid_q && !d_valid_q && !e_valid_q &&
       (segment_count == '0) && lanes_idle && !(|lane_valid) && (!out_valid_q || abort_i);
 
@@ -471,7 +472,7 @@ module ckd_dma_gather
 
   gather_stays_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    idle_o && (u_lanes.stored_q == '0) && !abort_i && !gather_valid_i && !beat_valid_i |=> idle_o)
+    idle_o && !abort_i && !gather_valid_i && !beat_valid_i |=> idle_o)
   else $error("ckd_dma_gather: left idle without a command");
 
   // last command of the second estimation pass in and out, and estimation commands after it
@@ -510,6 +511,15 @@ module ckd_dma_gather
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     est_end_out_q && !est_late_q |-> !(grid_valid_o && (grid_o.pass != PassData)))
   else $error("ckd_dma_gather: estimation entry after the last one");
+
+  // no command, segment, span, burst, reservation or beat while idle
+  idle_holds_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> !a_valid_q && !b_valid_q && !c_valid_q && !d_valid_q && !e_valid_q &&
+        (u_segments.count_q == '0) && (u_lanes.span_count == '0) && (u_lanes.left_q == '0) &&
+        !u_lanes.burst_valid_q && (u_lanes.reserved_q == '0) && (u_lanes.stored_q == '0) &&
+        (u_lanes.head_valid_q == '0) && (!out_valid_q || abort_i))
+  else $error("ckd_dma_gather: idle with work held");
 `endif
 
 endmodule

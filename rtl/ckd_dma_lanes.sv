@@ -40,7 +40,8 @@ module ckd_dma_lanes
     input  logic [Lanes-1:0]               head_pop_i,
     output logic [Lanes-1:0][BeatBits-1:0] head_data_o,
 
-    output logic issue_idle_o
+    // no span, burst, reservation or buffered beat, the head beats aside
+    output logic idle_o
 );
 
   localparam int unsigned BurstWidth = $clog2(BurstBeats);
@@ -265,8 +266,8 @@ module ckd_dma_lanes
   end
 
   assign head_valid_o = head_valid_q;
-  assign issue_idle_o = (span_count == '0) && (left_q == '0) && !burst_valid_q &&
-      (reserved_q == '0);
+  assign idle_o = (span_count == '0) && (left_q == '0) && !burst_valid_q && (reserved_q == '0) &&
+      (stored_q == '0);
 
 `ifndef SYNTHESIS
   burst_held :

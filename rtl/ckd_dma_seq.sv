@@ -243,7 +243,7 @@ module ckd_dma_seq
       .head_valid_o (head_valid),
       .head_pop_i   (head_take),
       .head_data_o  (head),
-      .issue_idle_o (lane_idle)
+      .idle_o       (lane_idle)
   );
 
   // spans in flight, retired by the realignment

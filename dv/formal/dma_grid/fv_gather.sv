@@ -80,7 +80,6 @@ module fv_gather
       .gather_ready_i(gather_ready),
       .gather_i      (gather_i),
       .beat_valid_i  (beat_valid_i),
-      .buffered_i    (u_gather.u_lanes.stored_q != '0),
       .grid_valid_i  (grid_valid),
       .grid_ready_i  (grid_ready_i),
       .grid_i        (grid),

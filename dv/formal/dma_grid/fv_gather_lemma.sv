@@ -13,19 +13,17 @@ module fv_gather_lemma
     input logic        gather_ready_i,
     input gather_cmd_t gather_i,
     input logic        beat_valid_i,
-    input logic        buffered_i,
     input logic        grid_valid_i,
     input logic        grid_ready_i,
     input grid_t       grid_i,
     input logic        idle_i
 );
 
-  // idle in the last cycle with the lane buffers empty, and no gather command, abort or read
-  // beat; idle_i leaves out the lane buffers, which fill a cycle ahead of the lane heads
+  // idle in the last cycle, with no gather command, abort or read beat
   logic quiet_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
-    quiet_q <= rst_ni && idle_i && !buffered_i && !abort_i && !gather_valid_i && !beat_valid_i;
+    quiet_q <= rst_ni && idle_i && !abort_i && !gather_valid_i && !beat_valid_i;
   end
 
   // the last command of the second estimation pass in and out, and estimation commands after it

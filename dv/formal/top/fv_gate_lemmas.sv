@@ -55,7 +55,6 @@ bind ckd_top fv_gather_lemma #(
     .gather_ready_i(u_dma.u_gather.gather_ready_o),
     .gather_i      (u_dma.u_gather.gather_i),
     .beat_valid_i  (u_dma.u_gather.beat_valid_i),
-    .buffered_i    (u_dma.u_gather.u_lanes.stored_q != '0),
     .grid_valid_i  (u_dma.u_gather.grid_valid_o),
     .grid_ready_i  (u_dma.u_gather.grid_ready_i),
     .grid_i        (u_dma.u_gather.grid_o),

@@ -677,6 +677,40 @@ module tb_dma;
     end
   end
 
+  // the gather owes the REs of each command it took until they are taken, and must not report
+  // idle while it owes any or holds a read beat in a lane buffer; an abort drops both
+  int gather_owed = 0;
+
+  function automatic bit lanes_hold_beat();
+    return (u_dut.u_gather.u_lanes.stored_q != '0) || (u_dut.u_gather.u_lanes.head_valid_q != '0);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gather_owed = 0;
+    end else begin
+      if (lanes_hold_beat() && (u_dut.u_gather.idle_o || idle))
+        fail($sformatf(
+             "idle (gather %0d, dma %0d) with a read beat in a lane buffer",
+             u_dut.u_gather.idle_o,
+             idle
+             ));
+      if (!abort && (gather_owed != 0) && (u_dut.u_gather.idle_o || idle))
+        fail(
+            $sformatf(
+            "idle (gather %0d, dma %0d) with %0d REs owed", u_dut.u_gather.idle_o, idle, gather_owed
+            ));
+      if (flush || abort) begin
+        gather_owed = 0;
+      end else begin
+        if (gather_valid && gather_ready)
+          gather_owed += (gather.pair ? 24 : 12) * int'(job.prb_count);
+        if ((grid_est_valid && grid_est_ready) || (grid_data_valid && grid_data_ready))
+          gather_owed--;
+      end
+    end
+  end
+
   // sequence fill beats: eight values of one DMRS symbol, realigned from the image
   typedef struct {
     logic [BeatBits-1:0] data;
@@ -1122,6 +1156,94 @@ module tb_dma;
     $display("%s: aborted after %0d cycles, drained at cycle %0d", name, delay, cycle);
   endtask
 
+  // a stalled consumer leaves read beats in the lane buffers after the command has passed the
+  // command stages and every burst has returned; the consumer then takes them, or an abort
+  // drops them
+  task automatic run_held_beat(bit aborted, string name);
+    job_plan_t plan;
+    int ready_rate;
+    int waited;
+    int start_pulses;
+    plan = random_plan(1);
+    plan.prb_count = $urandom_range(8, 2);
+    plan.prb_start = $urandom_range(273 - plan.prb_count);
+    ready_rate = consumer_ready_rate;
+    consumer_ready_rate = 0;
+    @(posedge clk);
+    job <= job_from_plan(plan);
+    @(posedge clk);
+    plan_gathers(plan, 1);
+    plan_llrs(plan, 40, 1);
+    start_pulses = job_done_pulses;
+    waited = 0;
+    while (gather_queue.size() != 0 || gather_valid || reads_open() || r_active ||
+           u_dut.u_gather.a_valid_q || u_dut.u_gather.b_valid_q || u_dut.u_gather.c_valid_q ||
+           u_dut.u_gather.d_valid_q || u_dut.u_gather.e_valid_q ||
+           (u_dut.u_gather.u_lanes.span_count != '0) || (u_dut.u_gather.u_lanes.left_q != '0) ||
+           u_dut.u_gather.u_lanes.burst_valid_q ||
+           (u_dut.u_gather.u_lanes.reserved_q != u_dut.u_gather.u_lanes.stored_q)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("%s: command or reads never finished", name));
+        break;
+      end
+    end
+    if (!lanes_hold_beat()) fail($sformatf("%s: no beat held in a lane buffer", name));
+    if (u_dut.u_gather.u_lanes.stored_q == '0)
+      fail($sformatf("%s: no beat behind the lane heads", name));
+    wait_cycles($urandom_range(60, 20));
+    if (!lanes_hold_beat()) fail($sformatf("%s: held beat left under a stalled consumer", name));
+
+    if (aborted) begin
+      abort <= 1'b1;
+      checking_grid = 0;
+      lane_known = '0;
+      @(posedge clk);
+      gather_queue.delete();
+      llr_queue.delete();
+      waited = 0;
+      while (!(idle && memory_quiet() && !gather_valid && !llr_valid)) begin
+        @(posedge clk);
+        waited++;
+        if (waited > TimeoutCycles) begin
+          fail($sformatf("%s: drain timed out", name));
+          break;
+        end
+      end
+      if (lanes_hold_beat())
+        fail($sformatf("%s: beat left in a lane buffer after the abort", name));
+      if (reads_accepted != reads_completed) fail($sformatf("%s: idle with reads open", name));
+      if (writes_accepted != writes_completed) fail($sformatf("%s: idle with writes open", name));
+      check_llr_images(0);
+      pulse_flush();
+      @(posedge clk);
+      abort <= 1'b0;
+      consumer_ready_rate = ready_rate;
+      grid_expect.delete();
+      fill_expect.delete();
+      checking_grid = 1;
+    end else begin
+      consumer_ready_rate = ready_rate;
+      waited = 0;
+      while (grid_expect.size() != 0 || job_done_pulses == start_pulses) begin
+        @(posedge clk);
+        waited++;
+        if (waited > TimeoutCycles) begin
+          fail($sformatf("%s: timed out, %0d REs left", name, grid_expect.size()));
+          break;
+        end
+      end
+      check_llr_images(1);
+      wait_until_idle(name);
+      if (lanes_hold_beat()) fail($sformatf("%s: beat left in a lane buffer", name));
+      pulse_flush();
+    end
+    clear_llr_regions();
+    $display("%s: PRBs %0d+%0d, antennas mask %b, done at cycle %0d", name, plan.prb_start,
+             plan.prb_count, plan.antennas_mask[3:0], cycle);
+  endtask
+
   // rate with no backpressure
   task automatic measure_rates(string name);
     job_plan_t plan;
@@ -1317,6 +1439,15 @@ module tb_dma;
                       "abort %0d", n));
       plan = random_plan(0);
       run_job(plan, 3, 500, $sformatf("after abort %0d", n));
+    end
+
+    // read beats held in the lane buffers at the end of their command, taken late or aborted
+    run_held_beat(0, "held beat taken");
+    run_held_beat(1, "held beat aborted");
+    begin
+      job_plan_t plan;
+      plan = random_plan(0);
+      run_job(plan, 3, 500, "after held beat abort");
     end
 
     // reset in mid-traffic, each followed by a clean job
