@@ -16,7 +16,9 @@ module ckd_cordic #(
     output logic             valid_o,
     output logic [Width+1:0] x_o,
     output logic [Width+1:0] y_o,
-    output logic [     15:0] z_o
+    output logic [     15:0] z_o,
+    // an angle in flight or its result not yet out
+    output logic             busy_o
 );
 
   localparam int unsigned Iterations = 14;
@@ -127,6 +129,7 @@ module ckd_cordic #(
     end
 
     assign valid_o = done_q;
+    assign busy_o = busy_q || done_q;
     assign x_o = $unsigned(state_q.x);
     assign y_o = $unsigned(state_q.y);
     assign z_o = state_q.z;
@@ -164,6 +167,7 @@ module ckd_cordic #(
     end
 
     assign valid_o = valid_q[Stages];
+    assign busy_o = |valid_q;
     assign x_o = $unsigned(state_q[Stages].x);
     assign y_o = $unsigned(state_q[Stages].y);
     assign z_o = state_q[Stages].z;

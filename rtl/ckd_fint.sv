@@ -893,6 +893,18 @@ module ckd_fint
   fint_end_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) est_end_out_q |-> est_end_in_q)
   else $error("ckd_fint: last channel estimate before the last pilot");
+
+  // no pilot, column, product, angle, residual or output while idle
+  idle_holds_no_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> !ls_head_valid && !issuing_q && (zero_left_q == '0) && !product_valid_q &&
+        (tree_valid_q == '0) && !chan_valid_q && !u_slope.term_valid_q && !u_slope.sum_valid_q &&
+        !u_slope.end_sum_q && !u_slope.reading_q && !u_slope.norm1_valid_q &&
+        !u_slope.norm2_valid_q && !u_slope.u_cordic.g_folded.busy_q &&
+        !u_slope.u_cordic.g_folded.done_q && !u_slope.solving_q && !u_slope.scale_valid_q &&
+        !u_slope.slope_valid_q && (u_ramp.rotate_valid_q == '0) && (u_resid.in_valid_q == '0) &&
+        (u_resid.u_delay.count_q == '0) && (u_resid.out_valid_q == '0))
+  else $error("ckd_fint: idle with work held");
 `endif
 
 endmodule

@@ -220,8 +220,10 @@ module ckd_fint_slope
   // angle
   // The slope is solved once per job, so the folded cordic is used instead of
   // the pipeline of seven stages. A flush lets a solve finish, and its result
-  // is dropped because solving_q is clear.
+  // is dropped because solving_q is clear. The unit stays busy until then, so
+  // its clock does not stop in mid-angle.
   logic cordic_done;
+  logic cordic_busy;
   logic [15:0] angle;
   logic solving_q;
 
@@ -241,7 +243,8 @@ module ckd_fint_slope
       .valid_o(cordic_done),
       .x_o    (),
       .y_o    (),
-      .z_o    (angle)
+      .z_o    (angle),
+      .busy_o (cordic_busy)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -329,7 +332,7 @@ module ckd_fint_slope
   end
 
   assign idle_o = !term_valid_q && !sum_valid_q && !reading_q && !norm1_valid_q && !norm2_valid_q
-      && !solving_q && !scale_valid_q && !slope_valid_q;
+      && !cordic_busy && !solving_q && !scale_valid_q && !slope_valid_q;
 
 `ifndef SYNTHESIS
   slope_held :

@@ -129,6 +129,7 @@ module ckd_tint_cfo
     serial_slot.last  = (serial_layer == LastLayer);
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   ckd_cordic #(
       .Width (CordicWidth),
       .Rotate(1'b0)
@@ -143,8 +144,10 @@ module ckd_tint_cfo
       .valid_o(cordic_valid),
       .x_o    (cordic_x),
       .y_o    (cordic_y),
-      .z_o    (angle)
+      .z_o    (angle),
+      .busy_o ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // phase per half-symbol
   slot_t scale_slot_q;

@@ -362,10 +362,12 @@ def generate(seed, jobs, stim_path, expect_path):
                 job = make_job(rng, index, index == big)
             ls_items, resid_items, slope, chan_out, resid_out = build(job, rng)
             # every fourth job is stopped in mid-stream by a flush or a reset
-            # and expects nothing
+            # and expects nothing; stop 3 is a flush while the slope angle is formed
             if index % 4 == 2:
                 job['stop'] = 1 if index % 8 == 2 else 2
                 job['stop_after'] = rng.randint(1, len(ls_items) - 1)
+                if index % 16 == 10:
+                    job['stop'] = 3
             # the frequency offset of each layer's CDM group
             delta = [(2 if job['type2'] else 1) * g for g in job['lambda']]
             stim.write('J %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n' % (

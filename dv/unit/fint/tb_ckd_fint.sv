@@ -8,6 +8,8 @@ module tb_ckd_fint;
   localparam longint unsigned CycleLimit = 5_000_000;
   // cycles by which the last estimate may trail an ideal unit without filter latency
   localparam int unsigned LatencyLimit = 48;
+  // an angle of the folded slope cordic, seven steps and the result, may end after a flush
+  localparam int unsigned AngleCycles = 8;
 
   // job line fields
   localparam int unsigned FieldIndex = 0;
@@ -404,6 +406,9 @@ module tb_ckd_fint;
     if (rst_n && (slope_valid || chan_valid || est_valid) && idle) begin
       $fatal(1, "job %0d: idle while an output is valid", job_index);
     end
+    if (rst_n && idle && dut.u_slope.u_cordic.busy_o) begin
+      $fatal(1, "job %0d: idle while a slope angle is in flight", job_index);
+    end
   end
 
   task automatic run_job(fint_job item);
@@ -461,17 +466,35 @@ module tb_ckd_fint;
              item.ls.size(), total_ls);
     end
     if (item.field[FieldStop] != 0) begin
-      // stop in mid-stream with a flush or a reset
-      stop_after = item.field[FieldStopAfter];
-      wait (ls_sent >= stop_after);
-      repeat ($urandom_range(12)) @(posedge clk);
+      // stop in mid-stream with a flush or a reset, or flush while the slope angle is formed
+      if (item.field[FieldStop] == 3) begin
+        waited = 0;
+        while (!dut.u_slope.u_cordic.busy_o) begin
+          @(posedge clk);
+          waited++;
+          if (waited > DrainTimeout) begin
+            $fatal(1, "job %0d: no slope angle to flush", item.field[FieldIndex]);
+          end
+        end
+        repeat ($urandom_range(2)) @(posedge clk);
+      end else begin
+        stop_after = item.field[FieldStopAfter];
+        wait (ls_sent >= stop_after);
+        repeat ($urandom_range(12)) @(posedge clk);
+      end
       running <= 1'b0;
       @(posedge clk);
-      if (item.field[FieldStop] == 1) flush <= 1'b1;
-      else rst_n <= 1'b0;
+      if (item.field[FieldStop] == 2) rst_n <= 1'b0;
+      else flush <= 1'b1;
       ls_valid <= 1'b0;
       resid_valid <= 1'b0;
       @(posedge clk);
+      if (item.field[FieldStop] == 3) begin
+        if (!dut.u_slope.u_cordic.busy_o) begin
+          $fatal(1, "job %0d: the flush missed the slope angle", item.field[FieldIndex]);
+        end
+        $display("job %0d: flushed with a slope angle in flight", item.field[FieldIndex]);
+      end
       flush <= 1'b0;
       repeat (2) @(posedge clk);
       rst_n <= 1'b1;
@@ -513,7 +536,14 @@ module tb_ckd_fint;
       end
     end
     repeat (2) @(posedge clk);
-    if (!idle) $fatal(1, "job %0d: unit not idle after its job", item.field[FieldIndex]);
+    waited = 0;
+    while (!idle) begin
+      @(posedge clk);
+      waited++;
+      if (waited > AngleCycles) begin
+        $fatal(1, "job %0d: unit not idle after its job", item.field[FieldIndex]);
+      end
+    end
   endtask
 
   initial begin

@@ -23,6 +23,7 @@ module lint_leaves (
   logic [21:0] cordic_y;
   logic [15:0] cordic_z;
   logic cordic_valid;
+  logic cordic_busy;
   logic [4:0] lzc_count;
   logic lzc_zero;
   logic [1:0] small_fifo_ready;
@@ -111,7 +112,8 @@ module lint_leaves (
       .valid_o(cordic_valid),
       .x_o    (cordic_x),
       .y_o    (cordic_y),
-      .z_o    (cordic_z)
+      .z_o    (cordic_z),
+      .busy_o (cordic_busy)
   );
 
   ckd_lzc #(
@@ -166,6 +168,7 @@ module lint_leaves (
     cordic_y,
     cordic_z,
     cordic_valid,
+    cordic_busy,
     lzc_count,
     lzc_zero,
     small_fifo_ready,
@@ -174,7 +177,7 @@ module lint_leaves (
     g_small_fifo[1].count,
     g_small_fifo[2].count,
     sync_rst_n,
-    13'd0
+    12'd0
   };
 
   always_comb begin

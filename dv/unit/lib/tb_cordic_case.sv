@@ -45,6 +45,7 @@ module tb_cordic_case #(
   logic [Width+1:0] x_result;
   logic [Width+1:0] y_result;
   logic [15:0] z_result;
+  logic busy;
   result_t result;
 
   initial begin
@@ -118,7 +119,8 @@ module tb_cordic_case #(
       .valid_o(valid_out),
       .x_o    (x_result),
       .y_o    (y_result),
-      .z_o    (z_result)
+      .z_o    (z_result),
+      .busy_o (busy)
   );
 
   assign result = {x_result, y_result, z_result};
@@ -126,6 +128,12 @@ module tb_cordic_case #(
   always @(posedge clk_i) begin
     if (loaded && !finished) begin
       cycle <= cycle + 1;
+      if (rst_n && (busy != (pending.size() != 0))) begin
+        if (errors_o < 10) begin
+          $display("%s: busy %0d with %0d inputs in flight", Name, busy, pending.size());
+        end
+        errors_o <= errors_o + 1;
+      end
       if (rst_n && enable) begin
         edges <= edges + 1;
         if (valid_out) begin
