@@ -15,20 +15,20 @@ module fv_dmrs_lemma #(
 
   always_ff @(posedge clk_i) quiet_q <= rst_ni && idle_i && !pilot_cmd_valid_i && !seq_fill_valid_i;
 
-  if (Assume) begin : g_assume
-    always_ff @(posedge clk_i) begin
-      if (rst_ni) begin
-        dmrs_quiet_when_idle : assume (!idle_i || !pilot_valid_i);
-        dmrs_stays_idle : assume (!quiet_q || idle_i);
-      end
-    end
-  end else begin : g_assert
-    always_ff @(posedge clk_i) begin
-      if (rst_ni) begin
-        dmrs_quiet_when_idle : assert (!idle_i || !pilot_valid_i);
-        dmrs_stays_idle : assert (!quiet_q || idle_i);
-      end
-    end
-  end
+  fv_claim #(
+      .Assume(Assume)
+  ) dmrs_quiet_when_idle (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!idle_i || !pilot_valid_i)
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) dmrs_stays_idle (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!quiet_q || idle_i)
+  );
 
 endmodule
