@@ -993,4 +993,23 @@ module ckd_ls
   else $error("ckd_ls: estimate after the last one of the pass");
 `endif
 
+`ifndef SYNTHESIS
+  // gate lemma on the slope, proven on the unit alone
+  logic slope_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_in_q <= 1'b0;
+    end else if (flush_i) begin
+      slope_in_q <= 1'b0;
+    end else if (slope_valid_i && slope_ready_o) begin
+      slope_in_q <= 1'b1;
+    end
+  end
+
+  ls_slope_before_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) est_end_in_q |-> slope_in_q)
+  else $error("ckd_ls: last entry of the second pass taken before the slope");
+`endif
+
 endmodule

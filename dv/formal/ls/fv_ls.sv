@@ -61,15 +61,10 @@ module fv_ls
       .idle_o       (idle)
   );
 
-  // start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-    if (first_q) begin
-      start_in_reset : assume (!rst_ni);
-    end
-  end
+  fv_start_in_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   fv_ls_lemma u_lemma (
       .clk_i          (clk_i),
@@ -79,6 +74,8 @@ module fv_ls
       .grid_ready_i   (grid_ready),
       .grid_i         (grid_i),
       .pilot_valid_i  (pilot_valid_i),
+      .slope_valid_i  (slope_valid_i),
+      .slope_ready_i  (slope_ready),
       .ls_valid_i     (ls_valid),
       .ls_ready_i     (ls_ready_i),
       .ls_i           (ls),

@@ -11,6 +11,8 @@ module fv_ls_lemma
     input logic  grid_ready_i,
     input grid_t grid_i,
     input logic  pilot_valid_i,
+    input logic  slope_valid_i,
+    input logic  slope_ready_i,
     input logic  ls_valid_i,
     input logic  ls_ready_i,
     input ls_t   ls_i,
@@ -24,19 +26,21 @@ module fv_ls_lemma
 
   always_ff @(posedge clk_i) quiet_q <= rst_ni && idle_i && !(grid_valid_i && pilot_valid_i);
 
-  // the last entry of the second estimation pass in and out, and entries after it
+  // the last entry of the second estimation pass in and out, entries after it, and the slope
   logic taken;
   logic end_in_q = 1'b0;
   logic late_q = 1'b0;
   logic end_out_q = 1'b0;
+  logic slope_in_q = 1'b0;
 
   assign taken = grid_valid_i && grid_ready_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      end_in_q  <= 1'b0;
-      late_q    <= 1'b0;
-      end_out_q <= 1'b0;
+      end_in_q   <= 1'b0;
+      late_q     <= 1'b0;
+      end_out_q  <= 1'b0;
+      slope_in_q <= 1'b0;
     end else begin
       if (taken && (grid_i.pass == PassEst2) && grid_i.last_of_pass) begin
         end_in_q <= 1'b1;
@@ -47,27 +51,50 @@ module fv_ls_lemma
       if (ls_valid_i && ls_ready_i && (ls_i.pass == PassEst2) && ls_i.last_of_pass) begin
         end_out_q <= 1'b1;
       end
+      if (slope_valid_i && slope_ready_i) begin
+        slope_in_q <= 1'b1;
+      end
     end
   end
 
-  if (Assume) begin : g_assume
-    always_ff @(posedge clk_i) begin
-      if (rst_ni) begin
-        ls_quiet_when_idle : assume (!idle_i || (!ls_valid_i && !resid_valid_i));
-        ls_stays_idle : assume (!quiet_q || idle_i);
-        ls_end_follows : assume (!end_out_q || end_in_q);
-        ls_est_ends : assume (!(end_out_q && !late_q) || (!ls_valid_i && !pipeline_busy_i));
-      end
-    end
-  end else begin : g_assert
-    always_ff @(posedge clk_i) begin
-      if (rst_ni) begin
-        ls_quiet_when_idle : assert (!idle_i || (!ls_valid_i && !resid_valid_i));
-        ls_stays_idle : assert (!quiet_q || idle_i);
-        ls_end_follows : assert (!end_out_q || end_in_q);
-        ls_est_ends : assert (!(end_out_q && !late_q) || (!ls_valid_i && !pipeline_busy_i));
-      end
-    end
-  end
+  fv_claim #(
+      .Assume(Assume)
+  ) ls_quiet_when_idle (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!idle_i || (!ls_valid_i && !resid_valid_i))
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) ls_stays_idle (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!quiet_q || idle_i)
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) ls_end_follows (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!end_out_q || end_in_q)
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) ls_est_ends (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!(end_out_q && !late_q) || (!ls_valid_i && !pipeline_busy_i))
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) ls_slope_before_end (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!end_in_q || slope_in_q)
+  );
 
 endmodule
