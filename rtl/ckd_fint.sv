@@ -895,4 +895,25 @@ module ckd_fint
   else $error("ckd_fint: last channel estimate before the last pilot");
 `endif
 
+`ifndef SYNTHESIS
+  // gate lemma on the channel stream, proven on the unit alone with the job held and the
+  // pilots of each position in index order
+  logic est_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_late_q <= 1'b0;
+    end else if (flush_i) begin
+      est_late_q <= 1'b0;
+    end else if (ls_accept && est_end_in_q) begin
+      est_late_q <= 1'b1;
+    end
+  end
+
+  fint_est_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    est_end_out_q && !est_late_q |-> !chan_valid_o)
+  else $error("ckd_fint: channel estimate after the last one");
+`endif
+
 endmodule

@@ -5,7 +5,7 @@ BUILD := $(ROOT)/build/formal_$(notdir $(CURDIR))
 RTL   := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f)
 
 # sby tasks; each run must end in PASS
-TASKS := prove cover
+TASKS ?= prove cover
 
 .PHONY: formal clean
 

@@ -1,4 +1,5 @@
 ROOT := $(abspath ../../..)
 NAME := fint
+TASKS := prove ends cover
 
 include ../lemma.mk

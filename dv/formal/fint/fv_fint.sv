@@ -61,20 +61,16 @@ module fv_fint
       .idle_o           (idle)
   );
 
-  // start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-    if (first_q) begin
-      start_in_reset : assume (!rst_ni);
-    end
-  end
+  fv_start_in_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   fv_fint_lemma u_lemma (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .flush_i          (flush_i),
+      .job_i            (job_i),
       .ls_valid_i       (ls_valid_i),
       .ls_ready_i       (ls_ready),
       .ls_i             (ls_i),

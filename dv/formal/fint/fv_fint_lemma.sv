@@ -1,4 +1,5 @@
-// the ckd_fint lemmas, asserted by dv/formal/fint and assumed by the top-level gate proof
+// the ckd_fint lemmas, asserted by dv/formal/fint and assumed by the top-level gate proof; the
+// input rules on the job and the pilot order go the other way
 module fv_fint_lemma
   import ckd_pkg::*;
 #(
@@ -7,6 +8,7 @@ module fv_fint_lemma
     input logic  clk_i,
     input logic  rst_ni,
     input logic  flush_i,
+    input job_t  job_i,
     input logic  ls_valid_i,
     input logic  ls_ready_i,
     input ls_t   ls_i,
@@ -24,9 +26,11 @@ module fv_fint_lemma
 
   always_ff @(posedge clk_i) quiet_q <= rst_ni && idle_i && !ls_valid_i && !resid_valid_i;
 
-  // the last pilot of the second estimation pass in and the last channel estimate out
+  // the last pilot of the second estimation pass in and the last channel estimate out, and
+  // pilots taken after the last one
   logic taken;
   logic end_in_q = 1'b0;
+  logic late_q = 1'b0;
   logic end_out_q = 1'b0;
 
   assign taken = ls_valid_i && ls_ready_i;
@@ -34,10 +38,14 @@ module fv_fint_lemma
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       end_in_q  <= 1'b0;
+      late_q    <= 1'b0;
       end_out_q <= 1'b0;
     end else begin
       if (taken && (ls_i.pass == PassEst2) && ls_i.last_of_pass) begin
         end_in_q <= 1'b1;
+      end
+      if (taken && end_in_q) begin
+        late_q <= 1'b1;
       end
       if (chan_valid_i && chan_ready_i && chan_i.last_of_est) begin
         end_out_q <= 1'b1;
@@ -45,24 +53,102 @@ module fv_fint_lemma
     end
   end
 
-  if (Assume) begin : g_assume
-    always_ff @(posedge clk_i) begin
-      if (rst_ni) begin
-        fint_quiet_when_idle :
-        assume (!idle_i || (!slope_valid_i && !resid_est_valid_i && !chan_valid_i));
-        fint_stays_idle : assume (!quiet_q || idle_i);
-        fint_end_follows : assume (!end_out_q || end_in_q);
-      end
-    end
-  end else begin : g_assert
-    always_ff @(posedge clk_i) begin
-      if (rst_ni) begin
-        fint_quiet_when_idle :
-        assert (!idle_i || (!slope_valid_i && !resid_est_valid_i && !chan_valid_i));
-        fint_stays_idle : assert (!quiet_q || idle_i);
-        fint_end_follows : assert (!end_out_q || end_in_q);
-      end
+  // job fields that the unit copies, held from a cycle in which it is busy or offered an input
+  // to the next; the filter coefficients are left out, because the bank is copied while the
+  // job runs and steers no control
+  typedef struct packed {
+    prb_t prb_start;
+    prb_t prb_count;
+    logic dmrs_type2;
+    logic double_symbol;
+    logic [MaxLayers-1:0] layer_enable;
+    logic [MaxAntennas-1:0] antenna_enable;
+    logic [MaxLayers-1:0][2:0] delta;
+  } fint_job_t;
+
+  fint_job_t job;
+  fint_job_t job_past_q;
+  logic job_used_q = 1'b0;
+
+  always_comb begin
+    job.prb_start = job_i.prb_start;
+    job.prb_count = job_i.prb_count;
+    job.dmrs_type2 = job_i.dmrs_type2;
+    job.double_symbol = job_i.double_symbol;
+    job.layer_enable = job_i.layer_enable;
+    job.antenna_enable = job_i.antenna_enable;
+    for (int unsigned l = 0; l < MaxLayers; l++) begin
+      job.delta[l] = job_i.layer[l].delta;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    job_past_q <= job;
+    job_used_q <= rst_ni && (!idle_i || ls_valid_i || resid_valid_i);
+  end
+
+  fv_claim #(
+      .Assume(!Assume)
+  ) fint_job_held (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!job_used_q || (job == job_past_q))
+  );
+
+  // pilots of a position in index order, the position ending at its last pilot
+  logic [PilotIndexWidth-1:0] next_index_q = '0;
+  logic [PilotIndexWidth-1:0] pilots;
+
+  assign pilots = (PilotIndexWidth'(job_i.prb_count) << 1)
+      + (job_i.dmrs_type2 ? '0 : PilotIndexWidth'(job_i.prb_count));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      next_index_q <= '0;
+    end else if (taken) begin
+      next_index_q <= ls_i.last ? '0 : next_index_q + 1'b1;
+    end
+  end
+
+  fv_claim #(
+      .Assume(!Assume)
+  ) fint_pilots_in_order (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!taken || ((ls_i.index == next_index_q) && (ls_i.first == (next_index_q == '0)) &&
+          (ls_i.last == (next_index_q + 1'b1 == pilots)) && (!ls_i.last_of_pass || ls_i.last)))
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) fint_quiet_when_idle (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!idle_i || (!slope_valid_i && !resid_est_valid_i && !chan_valid_i))
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) fint_stays_idle (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!quiet_q || idle_i)
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) fint_end_follows (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!end_out_q || end_in_q)
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) fint_est_ends (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!(end_out_q && !late_q) || !chan_valid_i)
+  );
 
 endmodule
