@@ -680,4 +680,19 @@ module ckd_cmd_seq
   else $error("ckd_cmd_seq: record completion without a job");
 `endif
 
+`ifndef SYNTHESIS
+  // phase and job facts of the gate proof
+  decode_start_in_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decode_valid_q |-> (state_q == SeqLoad))
+  else $error("ckd_cmd_seq: descriptor decode started outside the load");
+
+  job_held_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_window |=> $stable(job_view))
+  else $error("ckd_cmd_seq: job changed while it runs");
+
+  solve_after_est :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_window && solve_done_q |-> est_done_q)
+  else $error("ckd_cmd_seq: solves done before the end of estimation");
+`endif
+
 endmodule

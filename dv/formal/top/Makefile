@@ -161,12 +161,14 @@ formal-inv: $(BUILD)/gate_inv_cut.il
 	done; exit $$status
 
 # the estimation streams, with the unit lemmas assumed and what gate_inv proves assumed
-LEMMAS := ../ls/fv_ls_lemma.sv ../fint/fv_fint_lemma.sv ../dmrs_gate/fv_dmrs_lemma.sv \
-  ../dma_grid/fv_gather_lemma.sv
+LEMMAS := ../fv_claim.sv ../ls/fv_ls_lemma.sv ../fint/fv_fint_lemma.sv \
+  ../dmrs_gate/fv_dmrs_lemma.sv ../dma_grid/fv_gather_lemma.sv
 gate_est_SOURCES := $(gate_inv_SOURCES) $(LEMMAS) fv_gate_lemmas.sv fv_gate_est.sv \
   fv_gate_est_bind.sv
 gate_est_PARAMS  := $(gate_PARAMS)
-EST_TASKS ?= est_chain est_cover est_lemmas
+EST_TASKS ?= est_chain est_chan
+# a cover task passes when bmc3 finds its witness failing, which is the handshake's trace
+EST_COVERS ?= cover_grid_est cover_ls
 
 $(BUILD)/gate_est.il: $(LEMMAS)
 
@@ -179,6 +181,18 @@ formal-est: $(BUILD)/gate_est_cut.il
 	    echo "PASS: top $$task, $${seconds} s"; \
 	  else \
 	    echo "FAIL: top $$task, $${seconds} s (see $(BUILD)/$$task.log)"; \
+	    status=1; \
+	  fi; \
+	done; \
+	for task in $(EST_COVERS); do \
+	  start=$$(date +%s); \
+	  sby -f -d $(BUILD)/$$task gate_est.sby $$task > $(BUILD)/$$task.log 2>&1; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  step=$$(sed -n 's/.*failed assertion .* step \([0-9]*\)$$/\1/p' $(BUILD)/$$task.log | head -1); \
+	  if [ -n "$$step" ]; then \
+	    echo "PASS: top $$task, reached in step $$step, $${seconds} s"; \
+	  else \
+	    echo "FAIL: top $$task, not reached, $${seconds} s (see $(BUILD)/$$task.log)"; \
 	    status=1; \
 	  fi; \
 	done; exit $$status

@@ -6,6 +6,10 @@ module fv_gate_est
     input logic rst_ni
 );
 
+  // sequencer phases
+  localparam logic [3:0] SeqLoad = 4'd1;
+  localparam logic [3:0] SeqDecode = 4'd2;
+
   logic run_window;
   logic est_over;
 
@@ -22,6 +26,13 @@ module fv_gate_est
   assign end_offered = u_cmd.u_seq.gather_valid_q &&
       (u_cmd.u_seq.gather_q.pass == PassEst2) && u_cmd.u_seq.gather_q.last_of_pass;
   assign est_offered = u_cmd.u_seq.gather_valid_q && (u_cmd.u_seq.gather_q.pass != PassData);
+
+  // decoder stages in flight
+  logic [3:0] decode_stages;
+
+  assign decode_stages = {
+    u_cmd.u_seq.decode_valid_q, u_cmd.u_decode.valid_s1, u_cmd.u_decode.valid_s2, u_cmd.u_decode.valid_o
+  };
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -40,9 +51,32 @@ module fv_gate_est
       // est_done_q is set by the last channel estimate
       est_done_after_end : assert (!est_over || u_fv_fint_lemma.end_out_q);
 
-      // the assumptions admit traffic on both streams
-      grid_est_taken : cover (u_dma.grid_est_valid_o && u_dma.grid_est_ready_i);
-      ls_taken : cover (u_ls.ls_valid_o && u_ls.ls_ready_i);
+      // ckd_fint takes no pilot after the last one
+      no_ls_after_end : assert (!u_fv_fint_lemma.late_q);
+
+      // the solves end after estimation
+      solve_after_est : assert (!(run_window && u_cmd.u_seq.solve_done_q) || u_cmd.u_seq.est_done_q);
+
+      // the decoder answers once per load, so the job is held from the decode to the next load
+      decode_single : assert ((decode_stages & (decode_stages - 1'b1)) == '0);
+      decode_start_in_load : assert (!u_cmd.u_seq.decode_valid_q || (u_cmd.u_seq.state_q == SeqLoad));
+      decode_in_decode :
+      assert (!(u_cmd.u_decode.valid_s1 || u_cmd.u_decode.valid_s2 || u_cmd.u_decode.valid_o) ||
+          (u_cmd.u_seq.state_q == SeqDecode));
+    end
+  end
+
+  // handshakes that the assumptions must admit; each witness fails exactly when its handshake
+  // happens, so a bmc3 counterexample is the trace that a cover would give
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      grid_est_witness : assert (!(u_dma.grid_est_valid_o && u_dma.grid_est_ready_i));
+      ls_witness : assert (!(u_ls.ls_valid_o && u_ls.ls_ready_i));
+      pilot_witness : assert (!(u_dmrs.pilot_valid_o && u_dmrs.pilot_ready_i));
+      slope_witness : assert (!(u_fint.slope_valid_o && u_fint.slope_ready_i));
+      resid_witness : assert (!(u_ls.resid_valid_o && u_ls.resid_ready_i));
+      resid_est_witness : assert (!(u_fint.resid_est_valid_o && u_fint.resid_est_ready_i));
+      chan_witness : assert (!(u_fint.chan_valid_o && u_fint.chan_ready_i));
     end
   end
 

@@ -1,5 +1,6 @@
 // unit lemmas assumed by the gate_est proof; each is the lemma that its unit proof asserts
-// (dv/formal/ls, dv/formal/fint, dv/formal/dmrs_gate, dv/formal/dma_grid)
+// (dv/formal/ls, dv/formal/fint, dv/formal/dmrs_gate, dv/formal/dma_grid), and each input rule
+// that a unit proof assumes is asserted here
 bind ckd_top fv_ls_lemma #(
     .Assume(1'b1)
 ) u_fv_ls_lemma (
@@ -10,6 +11,8 @@ bind ckd_top fv_ls_lemma #(
     .grid_ready_i   (grid_est_ready),
     .grid_i         (grid_est),
     .pilot_valid_i  (pilot_valid),
+    .slope_valid_i  (slope_valid),
+    .slope_ready_i  (slope_ready),
     .ls_valid_i     (ls_valid),
     .ls_ready_i     (ls_ready),
     .ls_i           (ls),
@@ -23,6 +26,7 @@ bind ckd_top fv_fint_lemma #(
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .flush_i          (u_fint.flush_i),
+    .job_i            (job),
     .ls_valid_i       (ls_valid),
     .ls_ready_i       (ls_ready),
     .ls_i             (ls),
