@@ -896,8 +896,8 @@ module ckd_fint
 `endif
 
 `ifndef SYNTHESIS
-  // gate lemma on the channel stream, proven on the unit alone with the job held and the
-  // pilots of each position in index order
+  // gate lemmas on the channel and slope streams, proven on the unit alone with the job held and
+  // the pilots in position and pass order
   logic est_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -914,6 +914,23 @@ module ckd_fint
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     est_end_out_q && !est_late_q |-> !chan_valid_o)
   else $error("ckd_fint: channel estimate after the last one");
+
+  // one slope per job
+  logic slope_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_out_q <= 1'b0;
+    end else if (flush_i) begin
+      slope_out_q <= 1'b0;
+    end else if (slope_valid_o && slope_ready_i) begin
+      slope_out_q <= 1'b1;
+    end
+  end
+
+  fint_slope_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slope_out_q |-> !slope_valid_o)
+  else $error("ckd_fint: second slope in a job");
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 ROOT := $(abspath ../../..)
 NAME := fint
-TASKS := prove ends cover
+TASKS := prove ends slope cover
 
 include ../lemma.mk

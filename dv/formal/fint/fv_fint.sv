@@ -76,6 +76,7 @@ module fv_fint
       .ls_i             (ls_i),
       .resid_valid_i    (resid_valid_i),
       .slope_valid_i    (slope_valid),
+      .slope_ready_i    (slope_ready_i),
       .resid_est_valid_i(resid_est_valid),
       .chan_valid_i     (chan_valid),
       .chan_ready_i     (chan_ready_i),

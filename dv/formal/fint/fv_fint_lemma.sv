@@ -14,6 +14,7 @@ module fv_fint_lemma
     input ls_t   ls_i,
     input logic  resid_valid_i,
     input logic  slope_valid_i,
+    input logic  slope_ready_i,
     input logic  resid_est_valid_i,
     input logic  chan_valid_i,
     input logic  chan_ready_i,
@@ -26,20 +27,24 @@ module fv_fint_lemma
 
   always_ff @(posedge clk_i) quiet_q <= rst_ni && idle_i && !ls_valid_i && !resid_valid_i;
 
-  // the last pilot of the second estimation pass in and the last channel estimate out, and
-  // pilots taken after the last one
+  // the last pilot of the second estimation pass in and the last channel estimate out, pilots
+  // taken after the last one, the last pilot of the first pass and the slope
   logic taken;
   logic end_in_q = 1'b0;
   logic late_q = 1'b0;
   logic end_out_q = 1'b0;
+  logic pass1_end_q = 1'b0;
+  logic slope_out_q = 1'b0;
 
   assign taken = ls_valid_i && ls_ready_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      end_in_q  <= 1'b0;
-      late_q    <= 1'b0;
-      end_out_q <= 1'b0;
+      end_in_q    <= 1'b0;
+      late_q      <= 1'b0;
+      end_out_q   <= 1'b0;
+      pass1_end_q <= 1'b0;
+      slope_out_q <= 1'b0;
     end else begin
       if (taken && (ls_i.pass == PassEst2) && ls_i.last_of_pass) begin
         end_in_q <= 1'b1;
@@ -49,6 +54,12 @@ module fv_fint_lemma
       end
       if (chan_valid_i && chan_ready_i && chan_i.last_of_est) begin
         end_out_q <= 1'b1;
+      end
+      if (taken && (ls_i.pass == PassEst1) && ls_i.last_of_pass) begin
+        pass1_end_q <= 1'b1;
+      end
+      if (slope_valid_i && slope_ready_i) begin
+        slope_out_q <= 1'b1;
       end
     end
   end
@@ -95,8 +106,10 @@ module fv_fint_lemma
       .holds_i(!job_used_q || (job == job_past_q))
   );
 
-  // pilots of a position in index order, the position ending at its last pilot
+  // pilots of a position in index order and of one pass, the position ending at its last pilot,
+  // and no pilot of the first pass after its last one
   logic [PilotIndexWidth-1:0] next_index_q = '0;
+  pass_e position_pass_q;
   logic [PilotIndexWidth-1:0] pilots;
 
   assign pilots = (PilotIndexWidth'(job_i.prb_count) << 1)
@@ -108,6 +121,9 @@ module fv_fint_lemma
     end else if (taken) begin
       next_index_q <= ls_i.last ? '0 : next_index_q + 1'b1;
     end
+    if (taken && (next_index_q == '0)) begin
+      position_pass_q <= ls_i.pass;
+    end
   end
 
   fv_claim #(
@@ -116,7 +132,9 @@ module fv_fint_lemma
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .holds_i(!taken || ((ls_i.index == next_index_q) && (ls_i.first == (next_index_q == '0)) &&
-          (ls_i.last == (next_index_q + 1'b1 == pilots)) && (!ls_i.last_of_pass || ls_i.last)))
+          (ls_i.last == (next_index_q + 1'b1 == pilots)) && (!ls_i.last_of_pass || ls_i.last) &&
+          ((next_index_q == '0) || (ls_i.pass == position_pass_q)) &&
+          !(pass1_end_q && (ls_i.pass == PassEst1))))
   );
 
   fv_claim #(
@@ -149,6 +167,14 @@ module fv_fint_lemma
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .holds_i(!(end_out_q && !late_q) || !chan_valid_i)
+  );
+
+  fv_claim #(
+      .Assume(Assume)
+  ) fint_slope_once (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .holds_i(!slope_out_q || !slope_valid_i)
   );
 
 endmodule
