@@ -166,9 +166,9 @@ LEMMAS := ../fv_claim.sv ../ls/fv_ls_lemma.sv ../fint/fv_fint_lemma.sv \
 gate_est_SOURCES := $(gate_inv_SOURCES) $(LEMMAS) fv_gate_lemmas.sv fv_gate_est.sv \
   fv_gate_est_bind.sv
 gate_est_PARAMS  := $(gate_PARAMS)
-EST_TASKS ?= est_chain est_chan
+EST_TASKS ?= est_chain est_order
 # a cover task passes when bmc3 finds its witness failing, which is the handshake's trace
-EST_COVERS ?= cover_grid_est cover_ls
+EST_COVERS ?= cover_grid_est cover_ls cover_slope cover_chan
 
 $(BUILD)/gate_est.il: $(LEMMAS)
 

@@ -51,6 +51,9 @@ module fv_gate_est
       // est_done_q is set by the last channel estimate
       est_done_after_end : assert (!est_over || u_fv_fint_lemma.end_out_q);
 
+      // ckd_ls and ckd_fint see the same slope handshake
+      slope_seen_by_both : assert (u_fv_ls_lemma.slope_in_q == u_fv_fint_lemma.slope_out_q);
+
       // ckd_fint takes no pilot after the last one
       no_ls_after_end : assert (!u_fv_fint_lemma.late_q);
 

@@ -32,6 +32,7 @@ bind ckd_top fv_fint_lemma #(
     .ls_i             (ls),
     .resid_valid_i    (resid_valid),
     .slope_valid_i    (slope_valid),
+    .slope_ready_i    (slope_ready),
     .resid_est_valid_i(resid_est_valid),
     .chan_valid_i     (chan_valid),
     .chan_ready_i     (chan_ready),
