@@ -106,8 +106,8 @@ module fv_fint_lemma
       .holds_i(!job_used_q || (job == job_past_q))
   );
 
-  // pilots of a position in index order and of one pass, the position ending at its last pilot,
-  // and no pilot of the first pass after its last one
+  // pilots of an estimation pass, in index order and of one pass per position, the position
+  // ending at its last pilot, and no pilot of the first pass after its last one
   logic [PilotIndexWidth-1:0] next_index_q = '0;
   pass_e position_pass_q;
   logic [PilotIndexWidth-1:0] pilots;
@@ -131,7 +131,8 @@ module fv_fint_lemma
   ) fint_pilots_in_order (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .holds_i(!taken || ((ls_i.index == next_index_q) && (ls_i.first == (next_index_q == '0)) &&
+      .holds_i(!taken || (((ls_i.pass == PassEst1) || (ls_i.pass == PassEst2)) &&
+          (ls_i.index == next_index_q) && (ls_i.first == (next_index_q == '0)) &&
           (ls_i.last == (next_index_q + 1'b1 == pilots)) && (!ls_i.last_of_pass || ls_i.last) &&
           ((next_index_q == '0) || (ls_i.pass == position_pass_q)) &&
           !(pass1_end_q && (ls_i.pass == PassEst1))))

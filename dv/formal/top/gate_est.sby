@@ -26,7 +26,10 @@ est_order: timeout 1200
 cover: mode bmc
 cover_grid_est: depth 130
 cover_ls: depth 130
-cover: timeout 3000
+cover_grid_est: timeout 3000
+cover_ls: timeout 3000
+cover_slope: timeout 1200
+cover_chan: timeout 1800
 cover_slope: depth 400
 cover_chan: depth 400
 est_lemmas: mode prove
