@@ -896,8 +896,8 @@ module ckd_fint
 `endif
 
 `ifndef SYNTHESIS
-  // gate lemmas on the channel and slope streams, proven on the unit alone with the job held and
-  // the pilots in position and pass order
+  // gate lemmas on the channel and slope streams, which the unit proof states under rules on the
+  // job and the pilot order
   logic est_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -3,11 +3,14 @@
 # ends: fint_est_ends, unbounded (abc pdr), with the lemmas of prove and the input rules on the
 #   job and the pilot order assumed
 # slope: fint_slope_once, likewise
+# ends_bmc, slope_bmc: the same two, bounded to depth 40 (smtbmc with yices)
 # cover: outputs and a return to idle under the same assumptions
 [tasks]
 prove
 ends
 slope
+ends_bmc
+slope_bmc
 cover
 
 [options]
@@ -17,6 +20,10 @@ ends: mode prove
 ends: timeout 1800
 slope: mode prove
 slope: timeout 1800
+ends_bmc: mode bmc
+ends_bmc: depth 40
+slope_bmc: mode bmc
+slope_bmc: depth 40
 cover: mode cover
 cover: depth 40
 cover: timeout 900
@@ -25,6 +32,8 @@ cover: timeout 900
 prove: abc orpos; pdr
 ends: abc pdr
 slope: abc pdr
+ends_bmc: smtbmc yices
+slope_bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -37,6 +46,10 @@ ends: chformal -remove @slope
 ends: chformal -assert2assume t:$check r:FLAVOR=assert %i @ends %d
 slope: chformal -remove @ends
 slope: chformal -assert2assume t:$check r:FLAVOR=assert %i @slope %d
+ends_bmc: chformal -remove @slope
+ends_bmc: chformal -assert2assume t:$check r:FLAVOR=assert %i @ends %d
+slope_bmc: chformal -remove @ends
+slope_bmc: chformal -assert2assume t:$check r:FLAVOR=assert %i @slope %d
 opt_clean
 
 [files]
