@@ -22,8 +22,10 @@ slope: mode prove
 slope: timeout 1800
 ends_bmc: mode bmc
 ends_bmc: depth 40
+ends_bmc: timeout 1800
 slope_bmc: mode bmc
 slope_bmc: depth 40
+slope_bmc: timeout 1800
 cover: mode cover
 cover: depth 40
 cover: timeout 900
