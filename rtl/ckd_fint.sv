@@ -907,4 +907,42 @@ module ckd_fint
   else $error("ckd_fint: idle with work held");
 `endif
 
+`ifndef SYNTHESIS
+  // gate lemmas on the channel and slope streams, which the unit proof states under rules on the
+  // job and the pilot order
+  logic est_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_late_q <= 1'b0;
+    end else if (flush_i) begin
+      est_late_q <= 1'b0;
+    end else if (ls_accept && est_end_in_q) begin
+      est_late_q <= 1'b1;
+    end
+  end
+
+  fint_est_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    est_end_out_q && !est_late_q |-> !chan_valid_o)
+  else $error("ckd_fint: channel estimate after the last one");
+
+  // one slope per job
+  logic slope_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_out_q <= 1'b0;
+    end else if (flush_i) begin
+      slope_out_q <= 1'b0;
+    end else if (slope_valid_o && slope_ready_i) begin
+      slope_out_q <= 1'b1;
+    end
+  end
+
+  fint_slope_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slope_out_q |-> !slope_valid_o)
+  else $error("ckd_fint: second slope in a job");
+`endif
+
 endmodule
