@@ -49,7 +49,8 @@ wider than one 18 × 18 multiplier can be split across pipeline stages without
 changing any result.
 
 The reciprocal of a positive integer v is taken as ``(m, b) = norm16(v)`` and
-``y = recip(m)``, which gives ``1/v ~ y * 2^(-15-b)``.
+``y = recip(m)``, which gives ``1/v ~ y * 2^(-15-b)``, exact when v is a
+power of two.
 
 Shared operators
 ----------------
@@ -97,10 +98,13 @@ a pipeline stage.
 (x[15] = 1, value X = x / 2^15 in [1, 2)). The seed index is ``s = x[14:9]`` and
 the seed table is ``r0[s] = round(2^16 / (1 + (s + 0.5)/64))`` (64 entries of
 16 bits). Then ``p = x * r0`` (32 bits), ``d = (2^32 - p + 2^15) >> 16``
-(unsigned, about 2^15) and ``y = usat((r0 * d + 2^14) >> 15, 16)``. The output y
-is UQ0.16 (value 1/X, at most 65535/65536). The seed lookup, the first multiply
-and the second multiply are each a pipeline stage. The caller handles exponents
-and zero.
+(unsigned, about 2^15) and ``y = usat((r0 * d + 2^14) >> 15, 16)``. The one
+exception is x = 2^15, which gives ``y = 2^16``, because the Newton step ends
+four LSB short of 1.0 there. The output y is UQ1.16 in 17 bits (value 1/X, from
+32768 to 2^16). Against 2^31 / x the error lies between -4.46 and +1.35 LSB, a
+relative error below 7.1e-5, and is zero at x = 2^15. The seed lookup, the first
+multiply and the second multiply are each a pipeline stage. The caller handles
+exponents and zero.
 
 Angles from the CORDIC are used only in vectoring mode in this release.
 
@@ -345,7 +349,7 @@ diagonal, real on it). For k = 0 to 3:
 
        b_k = bitlen(D_k)
        Dn  = D_k << (31 - b_k)                  (bit 30 set)
-       y   = recip(Dn >> 15)
+       y   = usat(recip(Dn >> 15), 16)
        e   = 2^46 - Dn * y                      (signed, exact)
        Y_k = usat(y * 2^16 + rnd(y * e, 30), 32)
 
@@ -395,11 +399,12 @@ stored in 6 bits.
     om         = 2^24 - beta
     (mo, bo)   = norm16(om),   ro = recip(mo)
     sinr       = usat(shr(beta * ro, 7 + bo), 24)       (UQ16.8)
-    (mb, bb)   = norm16(beta), ib = recip(mb)           (beta >= 1)
+    (mb, bb)   = norm16(beta), ib = usat(recip(mb), 16) (beta >= 1)
     ib = 0, bb = 1                                      (beta = 0)
 
 sinr is beta/(1 - beta). ``1/beta ~ ib * 2^(9-bb)``, stored as the 16-bit
-mantissa ib and the exponent bb (1 to 24).
+mantissa ib and the exponent bb (1 to 24). The pivot seed y of the LDL and ib
+keep 16 bits, so a reciprocal of 2^16 becomes 2^16 - 1 there.
 
 **DFT-s-OFDM.** The single layer's bias is averaged over the segment's N PRBs
 and the mean replaces every PRB's beta in the two formulas above::

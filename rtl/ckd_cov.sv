@@ -503,11 +503,11 @@ module ckd_cov
   logic [4:0] length_full_q;
   logic [4:0] length_last_q;
   logic recip_valid;
-  logic [15:0] recip_y;
+  logic [16:0] recip_y;
   logic recip_second_q;
   logic recip_done_q;
-  logic [15:0] inverse_full_q;
-  logic [15:0] inverse_last_q;
+  logic [16:0] inverse_full_q;
+  logic [16:0] inverse_last_q;
   logic [4:0] full_zeros;
   logic [4:0] last_zeros;
   // sample counts are never zero

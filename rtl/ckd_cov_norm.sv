@@ -17,8 +17,8 @@ module ckd_cov_norm #(
     output logic                                    ready_o,
     output logic                                    read_o,
     input  logic     [    Values-1:0][SumWidth-1:0] word_i,
-    input  logic     [          15:0]               inverse_full_i,
-    input  logic     [          15:0]               inverse_last_i,
+    input  logic     [          16:0]               inverse_full_i,
+    input  logic     [          16:0]               inverse_last_i,
     input  logic     [           4:0]               length_full_i,
     input  logic     [           4:0]               length_last_i,
     input  logic     [          31:0]               diag_load_i,
@@ -55,7 +55,7 @@ module ckd_cov_norm #(
   logic [BeatWidth-1:0] beat_q;
   tag_t [Stages-1:0] tag_q;
   logic rsp_valid_q;
-  logic [15:0] inverse_q;
+  logic [16:0] inverse_q;
   logic [4:0] length_q;
   logic [Values-1:0][SumWidth-1:0] word_q;
 

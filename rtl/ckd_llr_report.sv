@@ -315,8 +315,8 @@ module ckd_llr_report
   logic [3:0] prb_bitlen;
   logic [15:0] prb_mantissa;
   logic recip_valid;
-  logic [15:0] recip_value;
-  logic [15:0] recip_q;
+  logic [16:0] recip_value;
+  logic [16:0] recip_q;
 
   always_comb begin
     prb_bitlen = '0;

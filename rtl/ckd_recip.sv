@@ -5,7 +5,7 @@ module ckd_recip (
     input  logic        valid_i,
     input  logic [15:0] x_i,
     output logic        valid_o,
-    output logic [15:0] y_o
+    output logic [16:0] y_o
 );
 
   localparam int unsigned Stages = 5;
@@ -31,6 +31,7 @@ module ckd_recip (
   logic [Stages-1:0] valid_q;
   logic [15:0] x_q;
   logic [15:0] seed_q[3];
+  logic [3:0] unity_q;
   logic [ProductWidth-1:0] product_q;
   // the low half only feeds the borrow and rounding carry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -39,7 +40,7 @@ module ckd_recip (
   logic [CorrectionWidth-1:0] correction_q;
   logic [ScaledWidth-1:0] scaled_q;
   logic [ScaledWidth-1:0] rounded;
-  logic [15:0] y_q;
+  logic [16:0] y_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -54,14 +55,16 @@ module ckd_recip (
     if (en_i && valid_i) begin
       x_q <= x_i;
       seed_q[0] <= SeedTable[x_i[14-:SeedIndexWidth]];
+      unity_q[0] <= (x_i[14:0] == '0);
     end
   end
 
   // x times seed
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[0]) begin
-      product_q <= x_q * seed_q[0];
-      seed_q[1] <= seed_q[0];
+      product_q  <= x_q * seed_q[0];
+      seed_q[1]  <= seed_q[0];
+      unity_q[1] <= unity_q[0];
     end
   end
 
@@ -72,13 +75,15 @@ module ckd_recip (
     if (en_i && valid_q[1]) begin
       correction_q <= error[16+:CorrectionWidth];
       seed_q[2] <= seed_q[1];
+      unity_q[2] <= unity_q[1];
     end
   end
 
   // seed times correction
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[2]) begin
-      scaled_q <= {1'b0, seed_q[2]} * correction_q;
+      scaled_q   <= {1'b0, seed_q[2]} * correction_q;
+      unity_q[3] <= unity_q[2];
     end
   end
 
@@ -87,9 +92,15 @@ module ckd_recip (
   // kept because the operator is defined with it.
   assign rounded = (scaled_q + ScaledWidth'(15'h4000)) >> 15;
 
+  // An input of exactly 1.0 bypasses the Newton step, which falls short of
+  // 2^16 by four LSB there, so that the mean of a power-of-two count is exact.
   always_ff @(posedge clk_i) begin
     if (en_i && valid_q[3]) begin
-      y_q <= (rounded > ScaledWidth'(16'hffff)) ? 16'hffff : rounded[15:0];
+      if (unity_q[3]) begin
+        y_q <= 17'h1_0000;
+      end else begin
+        y_q <= {1'b0, (rounded > ScaledWidth'(16'hffff)) ? 16'hffff : rounded[15:0]};
+      end
     end
   end
 

@@ -143,7 +143,7 @@ module ckd_wgt_ldl
   assign column_issue = lookup(ColumnOps[step_q], head_q, full_q, job_i.antenna_enable);
   assign schur_issue  = lookup(SchurOps[step_q], head_q, full_q, job_i.antenna_enable);
 
-  // pivot: b = bitlen(D), Dn = D << (31 - b), y = recip(Dn >> 15),
+  // pivot: b = bitlen(D), Dn = D << (31 - b), y = usat(recip(Dn >> 15), 16),
   // e = 2^46 - Dn y, Y = usat(y 2^16 + rnd(y e, 30), 32)
   issued_t [PivotStages-1:0] pivot_q;
   logic [PivotStages-1:0][PivotExpWidth-1:0] pivot_b_q;
@@ -157,7 +157,8 @@ module ckd_wgt_ldl
   logic [LzcWidth-1:0] pivot_leading;
   logic pivot_diag_zero;
   logic recip_valid;
-  logic [15:0] recip_y;
+  logic [16:0] recip_y;
+  logic [15:0] pivot_y;
   logic signed [DiagWidth+17:0] product_error;
   logic signed [ErrorWidth+16:0] product_refine;
   logic signed [ErrorWidth+17:0] refined;
@@ -192,7 +193,7 @@ module ckd_wgt_ldl
       pivot_dn_q[ErrorStage-1:SeedStage],
       pivot_diag_q << (PivotExpWidth'(31) - pivot_b_q[AlignStage-1])
     };
-    pivot_y_q <= {pivot_y_q[ResultStage-1:ErrorStage+1], recip_y};
+    pivot_y_q <= {pivot_y_q[ResultStage-1:ErrorStage+1], pivot_y};
     pivot_e_q <= ErrorWidth'(((DiagWidth + 18)'(1) <<< 46) - product_error);
     pivot_correction_q <= ((ErrorWidth + 18)'(product_refine) + (ErrorWidth + 18)'(1 << 29)) >>> 30;
   end
@@ -207,6 +208,8 @@ module ckd_wgt_ldl
       .y_o    (recip_y)
   );
 
+  assign pivot_y = inverse_clamp(recip_y);
+
   ckd_wgt_mul #(
       .AWidth(DiagWidth + 1),
       .BWidth(17),
@@ -217,7 +220,7 @@ module ckd_wgt_ldl
       .flush_i(flush_i),
       .valid_i(pivot_q[ErrorStage-1].valid && !pivot_zero_q[ErrorStage-1]),
       .a_i    ({1'b0, pivot_dn_q[ErrorStage]}),
-      .b_i    ({1'b0, recip_y}),
+      .b_i    ({1'b0, pivot_y}),
       .p_o    (product_error)
   );
 

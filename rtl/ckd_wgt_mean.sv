@@ -19,10 +19,10 @@ module ckd_wgt_mean
     output logic                      recip_valid_o,
     output logic [              15:0] recip_x_o,
     input  logic                      recip_valid_i,
-    input  logic [              15:0] recip_y_i,
+    input  logic [              16:0] recip_y_i,
     output logic                      multiply_valid_o,
     output logic [    BetaSumWidth:0] multiply_a_o,
-    output logic [              16:0] multiply_b_o,
+    output logic [              17:0] multiply_b_o,
     input  logic [     MeanWidth-1:0] multiply_p_i,
     output logic [     BetaWidth-1:0] norm_beta_o,
     input  logic [  BetaLzcWidth-1:0] norm_om_bits_i,
@@ -75,10 +75,10 @@ module ckd_wgt_mean
   logic recip_issue;
   logic [15:0] recip_x;
   logic recip_valid;
-  logic [15:0] recip_y;
+  logic [16:0] recip_y;
   logic multiply_issue;
   logic [BetaSumWidth:0] multiply_a;
-  logic [16:0] multiply_b;
+  logic [17:0] multiply_b;
   logic signed [MeanWidth-1:0] mean_product;
   logic signed [BetaSumWidth+1:0] mean_value;
   logic signed [TotalWidth-1:0] total_product;
@@ -161,7 +161,7 @@ module ckd_wgt_mean
     end else if (step == StepWidth'(TotalIssue)) begin
       multiply_issue = run;
       multiply_a = (BetaSumWidth + 1)'(sinr_q);
-      multiply_b = 17'(count_q);
+      multiply_b = 18'(count_q);
     end
   end
 
@@ -209,7 +209,7 @@ module ckd_wgt_mean
 
   always_ff @(posedge clk_i) begin
     if (run && step == StepWidth'(InverseStep)) begin
-      inverse_q <= beta_zero_q ? '0 : recip_y;
+      inverse_q <= beta_zero_q ? '0 : inverse_clamp(recip_y);
     end
     if (run && step == StepWidth'(SinrStep)) begin
       sinr_q <= sinr_i;

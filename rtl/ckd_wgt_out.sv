@@ -242,7 +242,7 @@ module ckd_wgt_out
   logic [1:0] recip_lane;
   logic recip_of_beta;
   logic recip_valid;
-  logic [15:0] recip_y;
+  logic [16:0] recip_y;
   logic [15:0] recip_x;
 
   always_comb begin
@@ -266,7 +266,7 @@ module ckd_wgt_out
   logic [15:0] mean_recip_x;
   logic mean_multiply_issue;
   logic [BetaSumWidth:0] mean_multiply_a;
-  logic [16:0] mean_multiply_b;
+  logic [17:0] mean_multiply_b;
 
   ckd_recip u_recip (
       .clk_i  (clk_i),
@@ -284,7 +284,7 @@ module ckd_wgt_out
   logic [1:0] inverse_lane;
   logic sinr_issue;
   logic [BetaSumWidth:0] multiply_a;
-  logic [16:0] multiply_b;
+  logic [17:0] multiply_b;
   logic signed [MeanWidth-1:0] product;
   logic signed [ProductWidth-1:0] sinr_product;
   logic signed [SinrWidth:0] sinr_value;
@@ -303,7 +303,7 @@ module ckd_wgt_out
 
   ckd_wgt_mul #(
       .AWidth(BetaSumWidth + 1),
-      .BWidth(17)
+      .BWidth(18)
   ) u_multiply (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -335,7 +335,7 @@ module ckd_wgt_out
       sinr_q[sinr_lane_out] <= sinr_clamped;
     end
     if (run && step >= StepWidth'(InverseDone) && step < StepWidth'(InverseDone + MaxLayers)) begin
-      ib_q[inverse_lane] <= beta_zero_q[inverse_lane] ? '0 : recip_y;
+      ib_q[inverse_lane] <= beta_zero_q[inverse_lane] ? '0 : inverse_clamp(recip_y);
     end
   end
 

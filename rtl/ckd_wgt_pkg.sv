@@ -16,7 +16,7 @@ package ckd_wgt_pkg;
   localparam int unsigned ScaleWidth = 17;
   localparam int unsigned BetaSumWidth = 33;
   localparam int unsigned SinrSumWidth = 40;
-  localparam int unsigned MeanWidth = BetaSumWidth + 1 + 17;
+  localparam int unsigned MeanWidth = BetaSumWidth + 1 + 18;
   localparam int unsigned BetaLzcWidth = $clog2(BetaWidth + 2);
   localparam int unsigned SinrShiftWidth = 7;
 
@@ -97,6 +97,12 @@ package ckd_wgt_pkg;
 
   function automatic logic [PivotExpWidth-1:0] row_shift(logic [PivotExpWidth-1:0] b);
     return PivotExpWidth'(7) + (b >> 1);
+  endfunction
+
+  // 16-bit reciprocal mantissa, where the exact 2^16 of an input of 1.0
+  // becomes 2^16 - 1
+  function automatic logic [15:0] inverse_clamp(logic [16:0] y);
+    return y[16] ? 16'hffff : y[15:0];
   endfunction
 
 endpackage

@@ -121,9 +121,11 @@ RECIP_SEED = [_round_away(2 ** 16 / (1 + (s + 0.5) / 64)) for s in range(64)]
 
 
 def recip(x):
-    """ckd_recip: x normalised with bit 15 set; returns 1/X in UQ0.16."""
+    """ckd_recip: x normalised with bit 15 set; returns 1/X in UQ1.16, exact at x = 2^15."""
     x = int(x)
     assert 0x8000 <= x <= 0xFFFF
+    if x == 0x8000:
+        return 1 << 16
     r0 = RECIP_SEED[(x >> 9) & 63]
     p = x * r0
     d = ((1 << 32) - p + (1 << 15)) >> 16
@@ -191,7 +193,8 @@ def recip_array(x):
     r0 = _SEEDS[(x >> 9) & 63]
     p = x * r0
     d = ((1 << 32) - p + (1 << 15)) >> 16
-    return np.clip((r0 * d + (1 << 14)) >> 15, 0, 0xFFFF)
+    y = np.clip((r0 * d + (1 << 14)) >> 15, 0, 0xFFFF)
+    return np.where(x == 0x8000, 1 << 16, y)
 
 
 def leading_zeros(x, bits):

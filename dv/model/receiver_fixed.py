@@ -372,7 +372,7 @@ def bias_terms(beta):
     if beta == 0:
         return sinr, 0, 1
     mb, bb = norm16(beta)
-    return sinr, fx.recip(mb), bb
+    return sinr, fx.usat(fx.recip(mb), 16), bb
 
 
 def solve(h, cov, na, nl):
@@ -419,7 +419,7 @@ def solve(h, cov, na, nl):
             continue
         b = bitlen(d)
         dn = d << (31 - b)
-        yk = fx.recip(dn >> 15)
+        yk = fx.usat(fx.recip(dn >> 15), 16)
         e = (1 << 46) - dn * yk
         y_rec[k] = fx.usat(yk * (1 << 16) + rnd(yk * e, 30), 32)
         b_exp[k] = b

@@ -3,6 +3,7 @@ import math
 import numpy as np
 
 import fixedpoint as fx
+import receiver_fixed as rf
 
 
 def test_rnd_and_sat():
@@ -63,6 +64,21 @@ def test_recip():
         y = fx.recip(x)
         # one newton step from a 6-bit seed leaves at most (1/128)^2 relative error
         assert abs(y - min(2 ** 31 / x, 65535)) <= 2 ** 16 / 128 ** 2 + 1
+
+
+def test_recip_exact_at_powers_of_two():
+    for k in range(24):
+        m, b = rf.norm16(1 << k)
+        assert fx.recip(m) * 2 ** (-15 - b) == 2.0 ** -k
+
+
+def test_recip_error_bound():
+    x = np.arange(0x8000, 0x10000)
+    error = fx.recip_array(x) - 2.0 ** 31 / x
+    # worst over every input, in LSB of 2^-16: -4.46 at 0x83ea, +1.35 at 0x88ec
+    assert error.max() < 1.5
+    assert error.min() > -4.5
+    assert np.all(np.abs(error) / (2.0 ** 31 / x) < 7.1e-5)
 
 
 def test_array_forms_match():

@@ -35,6 +35,8 @@ SEEDS = [int(math.floor(65536 / (1 + (s + 0.5) / 64) + 0.5)) for s in range(64)]
 
 
 def recip(x):
+    if x == 1 << 15:
+        return 1 << 16
     r0 = SEEDS[(x >> 9) & 63]
     p = x * r0
     d = ((1 << 32) - p + (1 << 15)) >> 16

@@ -96,10 +96,13 @@ def cordic_rotate(x, y, z):
 
 # reciprocal
 SEEDS = [round(65536 / (1 + (s + 0.5) / 64)) for s in range(64)]
+RECIP_BOUND = 4.5
 
 
 def recip(x):
     assert x >> 15 == 1
+    if x == 1 << 15:
+        return 1 << 16
     r0 = SEEDS[(x >> 9) & 63]
     p = x * r0
     d = ((1 << 32) - p + (1 << 15)) >> 16
@@ -190,7 +193,11 @@ def main():
         write_vectors(args.outdir / f"{name}.hex", rows, (width, width, 16, width + 2, width + 2, 16))
 
     rows = [(x, recip(x)) for x in range(1 << 15, 1 << 16)]
-    write_vectors(args.outdir / "recip.hex", rows, (16, 16))
+    # the expected values against 2^31 / x before they are written
+    worst = max(abs(y - (1 << 31) / x) for x, y in rows)
+    if recip(1 << 15) != 1 << 16 or worst > RECIP_BOUND:
+        raise SystemExit(f"recip: {worst:.3f} LSB from 2^31 / x, limit {RECIP_BOUND}")
+    write_vectors(args.outdir / "recip.hex", rows, (16, 17))
 
 
 if __name__ == "__main__":

@@ -11,13 +11,13 @@ module tb_recip_case #(
 
   typedef struct packed {
     logic [15:0] x;
-    logic [15:0] y;
+    logic [16:0] y;
   } vector_t;
 
   typedef struct packed {
     int unsigned index;
     int unsigned edges;
-    logic [15:0] y;
+    logic [16:0] y;
   } pending_t;
 
   vector_t vectors[$];
@@ -33,14 +33,14 @@ module tb_recip_case #(
   logic loaded;
   logic finished;
   logic valid_out;
-  logic [15:0] result;
+  logic [16:0] result;
 
   initial begin
     string directory;
     int file;
     vector_t vector;
     logic [15:0] field_x;
-    logic [15:0] field_y;
+    logic [16:0] field_y;
     index = 0;
     checked = 0;
     edges = 0;

@@ -90,6 +90,8 @@ def demap(x_i, x_q, sinr, qm, odd):
 
 
 def recip(x):
+    if x == 1 << 15:
+        return 1 << 16
     s = (x >> 9) & 63
     r0 = int(math.floor(65536 / (1 + (s + 0.5) / 64) + 0.5))
     p = x * r0

@@ -65,6 +65,8 @@ def mag(re, im):
 
 def recip(x):
     assert x >> 15 == 1
+    if x == 1 << 15:
+        return 1 << 16
     s = (x >> 9) & 63
     r0 = int(math.floor(2 ** 16 / (1 + (s + 0.5) / 64) + 0.5))
     p = x * r0
@@ -85,7 +87,7 @@ def bias_terms(beta):
     if beta == 0:
         return sinr, 0, 1
     mb, bb = norm16(beta)
-    return sinr, recip(mb), bb
+    return sinr, usat(recip(mb), 16), bb
 
 
 def segment_mean(betas):
@@ -131,7 +133,7 @@ def solve(h, r, antenna_enable, layer_enable):
             continue
         b[k] = bitlen(d)
         dn = d << (31 - b[k])
-        yy = recip(dn >> 15)
+        yy = usat(recip(dn >> 15), 16)
         e = (1 << 46) - dn * yy
         y[k] = usat(yy * (1 << 16) + rnd(yy * e, 30), 32)
         sk = 24 + (b[k] + 1) // 2
