@@ -263,6 +263,89 @@ module tb_ckd_wgt;
     prb_transfers = 0;
   endtask
 
+  // job tables of the job before, for the switch in mid-solve
+  chan_entry_t previous_chan[int];
+  cov_rsp_t previous_cov[int];
+  job_t previous_job;
+  slope_t previous_slope;
+  logic [MaxLayers-1:0][47:0] previous_rsrp;
+  logic [MaxLayers-1:0][31:0] previous_cfo;
+  int previous_full_rate;
+
+  task automatic keep_previous();
+    previous_chan = chan_table;
+    previous_cov = cov_table;
+    previous_job = job;
+    previous_slope = job_slope;
+    previous_rsrp = job_rsrp;
+    previous_cfo = job_cfo;
+    previous_full_rate = full_rate;
+  endtask
+
+  // The job before is run again and flushed in mid-solve, and the flush cycle
+  // already carries the new job, so no idle cycle with the old layer enables
+  // lies between them. The layers that the new job disables must hold their
+  // pair operands from here on (assertion pair_operand_held).
+  task automatic switch_in_mid_solve(int jobs);
+    chan_entry_t next_chan[int];
+    cov_rsp_t next_cov[int];
+    job_t next_job;
+    slope_t next_slope;
+    logic [MaxLayers-1:0][47:0] next_rsrp;
+    logic [MaxLayers-1:0][31:0] next_cfo;
+    int next_full_rate;
+    int wait_cycles;
+    next_chan = chan_table;
+    next_cov = cov_table;
+    next_job = job;
+    next_slope = job_slope;
+    next_rsrp = job_rsrp;
+    next_cfo = job_cfo;
+    next_full_rate = full_rate;
+    chan_table = previous_chan;
+    cov_table = previous_cov;
+    job = previous_job;
+    job_slope = previous_slope;
+    job_rsrp = previous_rsrp;
+    job_cfo = previous_cfo;
+    full_rate = previous_full_rate;
+    recording = 0;
+    restart_job();
+    wait_cycles = 0;
+    while (prb_transfers == 0 && wait_cycles < JobTimeout) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (prb_transfers == 0) begin
+      $error("tb: job before %0d sent no prb to be cut", jobs);
+      errors++;
+    end
+    repeat ($urandom_range(31)) @(posedge clk);
+    if ((previous_job.layer_enable & ~next_job.layer_enable) == '0) begin
+      $error("tb: job %0d disables no layer of the job before", jobs);
+      errors++;
+    end
+    $display("tb: job before %0d flushed after %0d prb transfers, layers %b to %b", jobs,
+             prb_transfers, previous_job.layer_enable, next_job.layer_enable);
+    @(posedge clk);
+    flush <= 1'b1;
+    job   <= next_job;
+    chan_table = next_chan;
+    cov_table = next_cov;
+    job_slope = next_slope;
+    job_rsrp = next_rsrp;
+    job_cfo = next_cfo;
+    full_rate = next_full_rate;
+    @(posedge clk);
+    flush <= 1'b0;
+    #1;
+    if (!idle) begin
+      $error("tb: unit not idle after a flush");
+      errors++;
+    end
+    release_banks();
+  endtask
+
   // every bank is released before the next job
   task automatic release_banks();
     repeat (2) @(posedge clk);
@@ -408,11 +491,15 @@ module tb_ckd_wgt;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     forever begin
+      keep_previous();
       read_job(stim_file, have_job);
       if (!have_job) begin
         break;
       end
       jobs++;
+      if (jobs == 3) begin
+        switch_in_mid_solve(jobs);
+      end
       // the third job is first cut by a flush and the fourth by a reset, in mid-traffic
       if (jobs == 3 || jobs == 4) begin
         recording = 0;
