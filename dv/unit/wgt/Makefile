@@ -3,7 +3,7 @@ BUILD   ?= $(ROOT)/build/unit_wgt
 RTL     ?= $(ROOT)/rtl
 PYTHON  ?= python3
 SEEDS   ?= 1 2 3
-JOBS    ?= 6
+JOBS    ?= 7
 
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_wgt_pkg.sv $(RTL)/ckd_lzc.sv \
            $(RTL)/ckd_recip.sv $(RTL)/ckd_fifo.sv $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_wgt_mul.sv \

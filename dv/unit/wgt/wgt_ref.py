@@ -275,8 +275,8 @@ def random_case(rng, kind, na, nl, g):
     return hp, r
 
 
-# full-rate job, edge-case job, and a full-carrier dft-s-ofdm job
-PRB_COUNTS = {0: 24, 1: 8, 5: 273}
+# full-rate job, edge-case job, a full-carrier dft-s-ofdm job and one over a power-of-two count
+PRB_COUNTS = {0: 24, 1: 8, 5: 273, 6: 16}
 
 KINDS = ["normal"] * 6 + ["high"] * 2 + ["rank", "zero", "saturated"]
 EDGE_KINDS = ["zero", "rank", "saturated", "high"]
@@ -289,8 +289,8 @@ def make_job(rng, index, first_layers=4):
         na, nl = 4, 4
     if index == 0:
         nl = first_layers
-    # every third job is a single-layer dft-s-ofdm job
-    dfts = 1 if index % 3 == 2 else 0
+    # every third job is a single-layer dft-s-ofdm job, and so is the seventh
+    dfts = 1 if index % 3 == 2 or index == 6 else 0
     if dfts:
         nl = 1
     job = {
