@@ -157,8 +157,8 @@ module ckd_wgt_ldl
   logic [LzcWidth-1:0] pivot_leading;
   logic pivot_diag_zero;
   logic recip_valid;
-  logic [16:0] recip_y;
-  logic [15:0] pivot_y;
+  logic [16:0] recip_out;
+  logic [15:0] recip_y;
   logic signed [DiagWidth+17:0] product_error;
   logic signed [ErrorWidth+16:0] product_refine;
   logic signed [ErrorWidth+17:0] refined;
@@ -193,7 +193,7 @@ module ckd_wgt_ldl
       pivot_dn_q[ErrorStage-1:SeedStage],
       pivot_diag_q << (PivotExpWidth'(31) - pivot_b_q[AlignStage-1])
     };
-    pivot_y_q <= {pivot_y_q[ResultStage-1:ErrorStage+1], pivot_y};
+    pivot_y_q <= {pivot_y_q[ResultStage-1:ErrorStage+1], recip_y};
     pivot_e_q <= ErrorWidth'(((DiagWidth + 18)'(1) <<< 46) - product_error);
     pivot_correction_q <= ((ErrorWidth + 18)'(product_refine) + (ErrorWidth + 18)'(1 << 29)) >>> 30;
   end
@@ -205,10 +205,10 @@ module ckd_wgt_ldl
       .valid_i(pivot_q[SeedStage-1].valid && !pivot_zero_q[SeedStage-1]),
       .x_i    (pivot_dn_q[SeedStage][30:15]),
       .valid_o(recip_valid),
-      .y_o    (recip_y)
+      .y_o    (recip_out)
   );
 
-  assign pivot_y = inverse_clamp(recip_y);
+  assign recip_y = inverse_clamp(recip_out);
 
   ckd_wgt_mul #(
       .AWidth(DiagWidth + 1),
@@ -220,7 +220,7 @@ module ckd_wgt_ldl
       .flush_i(flush_i),
       .valid_i(pivot_q[ErrorStage-1].valid && !pivot_zero_q[ErrorStage-1]),
       .a_i    ({1'b0, pivot_dn_q[ErrorStage]}),
-      .b_i    ({1'b0, pivot_y}),
+      .b_i    ({1'b0, recip_y}),
       .p_o    (product_error)
   );
 
