@@ -143,7 +143,7 @@ module ckd_wgt_ldl
   assign column_issue = lookup(ColumnOps[step_q], head_q, full_q, job_i.antenna_enable);
   assign schur_issue  = lookup(SchurOps[step_q], head_q, full_q, job_i.antenna_enable);
 
-  // pivot: b = bitlen(D), Dn = D << (31 - b), y = recip(Dn >> 15),
+  // pivot: b = bitlen(D), Dn = D << (31 - b), y = usat(recip(Dn >> 15), 16),
   // e = 2^46 - Dn y, Y = usat(y 2^16 + rnd(y e, 30), 32)
   issued_t [PivotStages-1:0] pivot_q;
   logic [PivotStages-1:0][PivotExpWidth-1:0] pivot_b_q;
@@ -157,6 +157,7 @@ module ckd_wgt_ldl
   logic [LzcWidth-1:0] pivot_leading;
   logic pivot_diag_zero;
   logic recip_valid;
+  logic [16:0] recip_out;
   logic [15:0] recip_y;
   logic signed [DiagWidth+17:0] product_error;
   logic signed [ErrorWidth+16:0] product_refine;
@@ -204,8 +205,10 @@ module ckd_wgt_ldl
       .valid_i(pivot_q[SeedStage-1].valid && !pivot_zero_q[SeedStage-1]),
       .x_i    (pivot_dn_q[SeedStage][30:15]),
       .valid_o(recip_valid),
-      .y_o    (recip_y)
+      .y_o    (recip_out)
   );
+
+  assign recip_y = inverse_clamp(recip_out);
 
   ckd_wgt_mul #(
       .AWidth(DiagWidth + 1),

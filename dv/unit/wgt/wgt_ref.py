@@ -65,6 +65,8 @@ def mag(re, im):
 
 def recip(x):
     assert x >> 15 == 1
+    if x == 1 << 15:
+        return 1 << 16
     s = (x >> 9) & 63
     r0 = int(math.floor(2 ** 16 / (1 + (s + 0.5) / 64) + 0.5))
     p = x * r0
@@ -85,7 +87,7 @@ def bias_terms(beta):
     if beta == 0:
         return sinr, 0, 1
     mb, bb = norm16(beta)
-    return sinr, recip(mb), bb
+    return sinr, usat(recip(mb), 16), bb
 
 
 def segment_mean(betas):
@@ -131,7 +133,7 @@ def solve(h, r, antenna_enable, layer_enable):
             continue
         b[k] = bitlen(d)
         dn = d << (31 - b[k])
-        yy = recip(dn >> 15)
+        yy = usat(recip(dn >> 15), 16)
         e = (1 << 46) - dn * yy
         y[k] = usat(yy * (1 << 16) + rnd(yy * e, 30), 32)
         sk = 24 + (b[k] + 1) // 2
@@ -273,9 +275,9 @@ def random_case(rng, kind, na, nl, g):
     return hp, r
 
 
-# full-rate job, edge-case job, a full-carrier dft-s-ofdm job, and a job of one solve whose
-# tag waits alone for its responses
-PRB_COUNTS = {0: 24, 1: 8, 5: 273, 6: 1}
+# full-rate job, edge-case job, a full-carrier dft-s-ofdm job, a job of one solve whose tag
+# waits alone for its responses, and a dft-s-ofdm job over a power-of-two count
+PRB_COUNTS = {0: 24, 1: 8, 5: 273, 6: 1, 7: 16}
 SEGMENTS = {6: 4}
 
 KINDS = ["normal"] * 6 + ["high"] * 2 + ["rank", "zero", "saturated"]
@@ -289,8 +291,8 @@ def make_job(rng, index, first_layers=4):
         na, nl = 4, 4
     if index == 0:
         nl = first_layers
-    # every third job is a single-layer dft-s-ofdm job
-    dfts = 1 if index % 3 == 2 else 0
+    # every third job is a single-layer dft-s-ofdm job, and so is the seventh
+    dfts = 1 if index % 3 == 2 or index == 7 else 0
     if dfts:
         nl = 1
     job = {
