@@ -66,6 +66,8 @@ module ckd_tb_axi_mem
   int latency_max = 40;
   logic [NumIds-1:0] hold_read_ids = '0;
   bit hold_writes = 0;
+  // AWREADY and WREADY held low, which backs the LLR streams up to the grid gather
+  bit hold_write_channel = 0;
   // grid bursts that reach this beat count of the job are held until release_holds
   longint unsigned hold_grid_from = '1;
   error_rule_t error_rules[$];
@@ -208,6 +210,7 @@ module ckd_tb_axi_mem
   function automatic void release_holds();
     hold_read_ids = '0;
     hold_writes = 0;
+    hold_write_channel = 0;
     hold_grid_from = '1;
     foreach (read_queue[id]) foreach (read_queue[id][i]) read_queue[id][i].held = 0;
   endfunction
@@ -533,8 +536,8 @@ module ckd_tb_axi_mem
         w_strb_queue.push_back(axi_req_i.w.strb);
         w_last_queue.push_back(axi_req_i.w.last);
       end
-      next.aw_ready = chance(ready_percent);
-      next.w_ready  = chance(ready_percent);
+      next.aw_ready = !hold_write_channel && chance(ready_percent);
+      next.w_ready  = !hold_write_channel && chance(ready_percent);
 
       // apply write beats to the oldest open burst
       while (aw_queue.size() > 0 && w_data_queue.size() > 0) begin
