@@ -44,6 +44,8 @@ CASE_TESTS = [
     ("seq_read_error", "seq_read_error", "dfts_back_to_back", None, [1]),
     ("llr_write_error", "llr_write_error", "back_to_back", None, [1, 2]),
     ("prb_position", "prb_position", "prb_position_24", None, [1]),
+    ("held_beat_job_end", "held_beat_job_end", "held_beat", None, [1, 2]),
+    ("held_beat_abort", "held_beat_abort", "held_beat", None, [1, 2]),
 ]
 
 # cycle limits per job from the use cases, checked against the record's job_cycles

@@ -356,6 +356,7 @@ module tb_top;
   `include "ckd_tb_tests.svh"
   `include "ckd_tb_cases.svh"
   `include "ckd_tb_abort.svh"
+  `include "ckd_tb_held_beat.svh"
 
   // a reset synchronizer that starts at zero never gives the flops behind it a reset
   // edge, and gated flops would keep their random state, so the block runs a few cycles
@@ -413,6 +414,8 @@ module tb_top;
         "seq_read_error": test_seq_read_error();
         "llr_write_error": test_llr_write_error();
         "prb_position": test_prb_position();
+        "held_beat_job_end": test_held_beat_job_end();
+        "held_beat_abort": test_held_beat_abort();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
