@@ -14,6 +14,7 @@ include dv/model/Makefile.inc
 include dv/tb/Makefile.inc
 include syn/Makefile.inc
 include syn/pnr.mk
+include dv/gate/Makefile.inc
 
 # Verilator waivers with their reasons are in dv/lint/verilator.vlt, except
 # SYNCASYNCNET, waived because assertions name the asynchronous reset in
