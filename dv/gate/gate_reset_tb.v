@@ -48,8 +48,10 @@ module gate_reset_tb;
   localparam integer LiteRResp = 1;
   localparam integer LiteRValid = 0;
 
+  localparam integer PowerOnCycles = 4;
+
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n = 1'b1;
   reg [LiteReqBits-1:0] lite_req = {LiteReqBits{1'b0}};
   reg [AxiRspBits-1:0] axi_rsp = {AxiRspBits{1'b0}};
   wire [AxiReqBits-1:0] axi_req;
@@ -172,7 +174,17 @@ module gate_reset_tb;
   endtask
 
   initial begin
-    // reset with the clock running, every flop and macro output at X
+    // A few cycles out of reset first, as at power-on. The control outputs must
+    // still be unknown then, or the run did not start from X.
+    repeat (PowerOnCycles) @(posedge clk);
+    #1;
+    if (^control !== 1'bx) begin
+      errors = errors + 1;
+      $display("ERROR every control output known before the first reset: %b", control);
+    end
+
+    // reset with the clock running
+    rst_n = 1'b0;
     repeat (ResetCycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
