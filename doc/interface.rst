@@ -454,7 +454,8 @@ unmapped offset returns zero with SLVERR.
      - ``ID``
      - RO
      - 0x434B4401
-     - Block identifier and version
+     - Bits 31:8 read 0x434B44 ("CKD"), bits 7:4 the major and bits 3:0
+       the minor version (0x01 is version 0.1)
    * - 0x004
      - ``CTRL``
      - RW
