@@ -814,6 +814,66 @@ hold, and their products are forced to zero at the adder inputs, so values
 left from an earlier job never reach a sum. Only allocated PRBs are read,
 estimated, solved or equalized.
 
+A unit reports idle only while none of its flip-flops holds work of the
+running job: a valid stage register, an entry of a FIFO or buffer, a folded
+engine in mid-operation, an output not yet taken or a half-written RAM
+transfer. Job constants, accumulators and position counters that hold still
+without input are not work. The assertion ``idle_holds_no_work`` at the end of
+each unit top checks the flag against these flip-flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Not idle while
+   * - ckd_dma
+     - an address request waits, a burst is outstanding, a response is in
+       its register, W beats or a record burst are owed, the pack stage holds
+       a transfer or a partial beat, a stream buffer holds a beat, or a
+       sequence command, span or lane is in progress
+   * - ckd_dma_gather
+     - a command stage, segment FIFO entry, span, burst, reservation, read
+       beat in a lane buffer, head beat or output entry is held. During an
+       abort the output entry is left out, because it stays offered until the
+       flush while the abort empties the lanes.
+   * - ckd_dmrs
+     - a command is positioned, a PRB range is emitted, a pilot waits, or a
+       sequence bank is full or being filled
+   * - ckd_ls
+     - an RE is in the pipeline or an LS or residual output waits
+   * - ckd_fint
+     - an LS pilot waits at the input, a column is issuing, a flush pilot is
+       pending, a product, adder-tree or channel output register is full, or
+       ckd_fint_slope (its folded CORDIC included), ckd_fint_ramp or
+       ckd_fint_resid is busy
+   * - ckd_tint
+     - estimates are collected or swept, a CFO is in flight, or a response
+       waits
+   * - ckd_cov
+     - a residual is in the pipeline, a group sum waits for its RAM write,
+       the finish step runs, or a response is formed or waits
+   * - ckd_wgt
+     - a request or tag is in hand, a solve is in any stage, or a segment
+       header waits
+   * - ckd_eq
+     - an RE is in the pipeline or output buffer, a bank is in use, or a
+       weights PRB transfer is half written
+   * - ckd_tdec
+     - a transfer, sample or symbol is held, or the end of the job drains
+   * - ckd_llr
+     - an RE is in the pipeline or output buffer, or the report is prepared,
+       computed or offered
+
+A flush does not stop the folded CORDIC of ckd_fint_slope. ckd_fint stays
+busy until the angle ends, at most 8 cycles, so its gate stays open and the
+angle never carries into the next job. The pipelined CORDIC of ckd_tint_cfo
+and the reciprocal of ckd_cov have no flush. Samples in them at a flush leave
+in the flush's tail or after the next job opens the gate, and are dropped,
+because ckd_tint_cfo takes CORDIC results only through its own flushed slots
+and ckd_cov takes reciprocal results only in its finish step. These samples
+do not count as work, so every unit is idle outside the run window.
+
 Timing
 ------
 
