@@ -20,12 +20,32 @@ Features not built
 Failing tests
 -------------
 
-* ``make formal``, proof ``top`` gate. The gate assertions of pilot, slope,
-  resid, resid_est and chan are undecided, because each needs a fact that no
-  unit lemma states yet, and est_cover reaches no trace within its limit, so
-  the est_chain proof of grid_est and ls is not shown to be free of vacuity.
-  The gate property holds in every simulation through the assertions in
-  ``ckd_top``.
+* ``make formal``, proof ``top`` gate. 17 of the 22 gate assertions are
+  proven, and the witness traces of grid_est and ls show the est_chain
+  assumptions free of vacuity. The gate property holds in every simulation
+  through the assertions in ``ckd_top``. These parts are open:
+
+  * pilot. No lemma gives ckd_dmrs pilots and ckd_dma_gather grid entries
+    equal counts per command.
+  * slope. ``fint_slope_once`` is undecided at its limit, and its unit proof
+    rests on the pilot order rule of ckd_fint, which no proof discharges.
+  * chan. ``fint_est_ends`` is undecided at its limit and rests on the same
+    order rule. The job half of its input rules is proven at the top.
+  * The pilot order rule of ckd_fint is open at the top, because it needs the
+    LS stream of ckd_ls in index and pass order, which needs the grid order
+    of ckd_dma_gather.
+  * resid. The residual skid of ckd_ls can still hold an entry when
+    est_done_q rises unless the residual input of ckd_fint was ready. It
+    needs a capacity bound on the 128-entry delay buffer of ckd_fint_resid
+    and the grid input order of ckd_ls.
+  * resid_est. It needs ckd_cov to take the last residual estimate before
+    solve_done_q, and a residual last-of-pass tag that rests on the grid
+    order of ckd_ls.
+  * The sequence path of ckd_dma is not proven idle outside the run window,
+    because no invariant bounds the ckd_dma_lanes reservations by the reads
+    in flight.
+  * The slope and chan covers have no witness trace, so est_order would be
+    possibly vacuous even with its lemmas decided.
 * ``make formal``, proof ``top`` completion. The completion bound of 1,100
   cycles for a one-PRB job is undecided, because abc bmc3 runs out of memory
   in the one check that decides it (frame 1,129, 13.2 GB resident under a
@@ -62,20 +82,36 @@ Missed targets
 Weaknesses
 ----------
 
-* ckd_dma_gather reports idle while a read beat still waits in a lane
-  buffer, because the buffer counts are not part of ``idle_o``. Whether ckd_cmd
-  can close the gate of ckd_dma over such a beat has not been shown either
-  way.
-* After a flush the folded CORDIC of ckd_fint_slope finishes its angle, at
-  most seven cycles, while the unit reports idle, so the unit clock can stop
-  with the CORDIC busy. It then finishes on the first cycles of the next job,
-  long before that job's first angle.
-* Mutant m64 survives and is waived. It differs from the design only when a
-  flush in mid-solve is followed, without an idle cycle, by a job that
-  disables the layer, and the ckd_wgt bench has no such case.
-* ``recip(0x8000)`` returns 65532, so the DFT-s-OFDM segment mean of beta is
-  about 6e-5 low for a power-of-two PRB count. This moves the segment SINR by
-  up to about 10 % above 30 dB.
+* ckd_cordic and ckd_recip have no flush, so samples in them at a flush
+  come out later. ckd_tint_cfo and ckd_cov drop them. In ckd_wgt_ldl,
+  ckd_wgt_out and ckd_llr_report the stale samples leave ahead of the next
+  job's, whose results are read at fixed steps. That this is harmless there
+  rests on reading the code, and no assertion covers it.
+* The held-beat tests never hold the grid read address channel, so the
+  "pass 1" abort point of ``held_beat_abort`` can land after pass 2 bursts
+  have been requested.
+* In estimation only gaps in the read data hold a beat in a gather lane,
+  because write backpressure does not reach ckd_ls.
+* The gather lane monitor runs only in ``held_beat_job_end`` and
+  ``held_beat_abort``.
+* ``make accuracy`` was not run on the present reciprocal, so its figures
+  are those of the design before it. The sweep has no DFT-s-OFDM case, and
+  the reciprocal reaches CP-OFDM only through the sample counts of ckd_cov and
+  the PRB count of ckd_llr_report.
+* The pivot seed clamp in ckd_wgt_ldl and the clamp at a reciprocal input of
+  exactly 2^15 have no directed case.
+* Means over counts that are not powers of two (N = 3 or 273, for example)
+  are still up to about 7e-5 low, within the error of the reciprocal.
+* No netlist has completed the gate-level model case. The ckd_cmd run was
+  stopped with no result after 42 minutes of simulation.
+* The whole ckd_top netlist has not been simulated, because ckd_top was not
+  synthesized while the layout runs held the memory.
+* The netlists of ckd_wgt, ckd_fint, ckd_tdec, ckd_eq, ckd_ls and ckd_cov
+  have never been simulated, because those units were not synthesized for
+  ``make gate-sim``.
+* A gate-level Verilator build with the cell models inlined needs more than
+  4.5 GB for four of the unit netlists, so the cells stay separate modules
+  and the C++ is built at -O0, and the runs are slow.
 * Mutant m17 survives and is waived. Its equivalence rests on a written
   argument, because a SymbiYosys miter did not finish within 15 minutes.
 * The ``dmrs_jump`` proof checks start offsets below 64, the ``w_behind_aw``
