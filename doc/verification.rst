@@ -48,12 +48,16 @@ Levels
    * - Mutants
      - one-line RTL faults from a committed table, each run against its bench
      - ``make mutants``
+   * - Netlist
+     - synthesized netlists in the top-level testbench and a reset check
+       under Icarus, listed under `Netlist simulation`_
+     - ``make gate-sim``
 
 ``make test`` runs the model tests, every unit bench, ``make tb-test``,
 ``make tb-init``, ``make accuracy-test``, ``make coverage``, ``make
 formal-ci``, ``make formal-sim`` and ``make mutants``. The full accuracy
-sweep, the LLR ratio table, toggle coverage and the proofs outside
-``formal-ci`` run only when named. Assertions are on in every simulation.
+sweep, the LLR ratio table, toggle coverage, the proofs outside
+``formal-ci`` and ``make gate-sim`` run only when named. Assertions are on in every simulation.
 
 Model tests
 -----------
@@ -65,7 +69,11 @@ DMRS position table against the rules of TS 38.211 section 6.4.1.1.3. They
 also cover the c_init corners, the descriptor and record offsets, every
 validation code and the priority between codes, the shared operators, the LLR
 gain mantissa and exponent at the edges of the numerics chapter, and the
-transform decoder against ``numpy.fft``.
+transform decoder against ``numpy.fft``. The reciprocal is tested on every
+input: ``test_recip_exact_at_powers_of_two`` requires recip(m) · 2^(−15−b) to
+equal 2^−k for k = 0 to 23, and ``test_recip_error_bound`` holds every output
+to 2^31/x within −4.5 and +1.5 LSB and a relative error below 7.1e-5. The
+target runs 254 tests.
 
 The fixed-point model is held to the float model on the accuracy channels
 with the use case 2 limits: SINR within 0.5 dB, and LLR signs in agreement on
@@ -85,7 +93,8 @@ Every bench runs under Verilator with assertions on and random initial state,
 drives random valid and ready on every stream, and flushes and resets the
 unit in mid-traffic. Each bench that serves lanes runs jobs with fewer
 antennas and layers than the maximum, so the lane assertions of `Low-power
-rules`_ are exercised.
+rules`_ are exercised. The ``idle_holds_no_work`` assertion of every unit top
+is on in each bench.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +103,10 @@ rules`_ are exercised.
    * - Bench
      - Checks beyond the common ones
    * - ``lib``
-     - The leaf library cases of the leaf library chapter.
+     - The leaf library cases of the leaf library chapter. The CORDIC case
+       requires ``busy_o`` to equal the inputs in flight. The reciprocal case
+       runs every input from 2^15 to 2^16 − 1 against ``leaf_ref``, which is
+       itself checked exact at 2^15 and within 4.5 LSB of 2^31/x.
    * - ``cmd``
      - Aborts of a running job one cycle before, in and after its commit
        cycle, and in the same cycle as a read error. An abort of a job whose
@@ -112,7 +124,14 @@ rules`_ are exercised.
    * - ``regs``
      - Every macro of ``sw/ckd_regs.h`` against ``ckd_pkg``.
    * - ``dma``
-     - Packed grid rows at every antenna offset modulo 32 (DR-9).
+     - Packed grid rows at every antenna offset modulo 32 (DR-9). A monitor
+       fails if the gather or ckd_dma reports idle while a beat is in a lane
+       buffer or head, or while REs of an accepted command are owed. In
+       "held beat taken" one command of 2 to 8 PRBs runs under a stalled
+       consumer, so beats wait behind the lane heads for 20 to 60 cycles after
+       every burst has returned before they are taken. "Held beat aborted"
+       does the same and then aborts, which must drop the beats and end the
+       drain, and a clean job follows. Seeds 1 to 3.
    * - ``dmrs``
      - Pilots against py3gpp at the largest CRB (DR-8). In
        ``dr10_largest_270prb`` and ``dr10_full_last_beat_240prb`` every fill
@@ -121,12 +140,28 @@ rules`_ are exercised.
    * - ``ls``, ``fint``, ``tint``, ``cov``, ``eq``
      - Every output against the fixed-point model. In the ckd_fint bench a
        full-rate four-position job must end its last estimate within 48 cycles
-       of an ideal unit.
+       of an ideal unit, and job 10 of each seed is flushed while the slope
+       CORDIC is busy. The unit must not be idle while the CORDIC is busy and
+       must be idle within 8 cycles after each job (seeds 1 to 3). In half of
+       the flushed aborts of the ckd_tint bench the flush waits up to 40
+       cycles for the CFO CORDIC to hold samples and then 0 to 3 more cycles
+       (4 seeds of 24 jobs).
    * - ``wgt``
      - Bit-exact against the fixed-point solve and within 2^-10 + 2^10 /
-       λmin(An) of a double-precision solve. The first job of each of the five
-       runs goes at full rate and fails if two PRB transfers are more than 32
-       cycles apart. One run (seed 5) starts a one-layer job from random state.
+       λmin(An) of a double-precision solve, 8 jobs per run. The first job of
+       each of the five runs goes at full rate and fails if two PRB transfers
+       are more than 32 cycles apart. One run (seed 5) starts a one-layer job
+       from random state. Job 6 has one PRB and one segment, so its tag waits
+       alone for its responses. Job 7 is a DFT-s-OFDM job over 16 PRBs whose
+       segment mean uses the reciprocal of exactly 1.0, so a reciprocal that is
+       not exact at 2^15 fails it (segment inverse bias 52728 instead of
+       52725). In "switch in
+       mid-solve" the 4x4 job before the third job (a one-layer DFT-s-OFDM job)
+       runs again and is flushed 0 to 31 cycles after its first PRB of
+       weights. The flush cycle already carries the new job, so no idle cycle
+       with the old layer enables lies between. ``pair_operand_held`` checks
+       the operands of the dropped layers, and the new job's weights must be
+       bit-exact with ``wgt_ref.py``. This case kills m64.
    * - ``llr``
      - Every LLR byte against its own reference of the LLR section of the
        numerics chapter. The generator fails unless the checked REs include a
@@ -144,8 +179,8 @@ Top-level testbench
 
 The testbench under ``dv/tb`` holds the block, an AXI memory model, a
 firmware driver over AXI4-Lite, the LLR image and record checkers and a pilot
-monitor. ``make tb-test`` runs 81 tests: 29 directed runs, 15 runs of tests
-built on model cases and the 37 model cases. Tests listed in
+monitor. ``make tb-test`` runs 86 tests: 29 directed runs, 19 runs of tests
+built on model cases and the 38 model cases. Tests listed in
 ``dv/tests/known_failing.txt`` are reported as known failures. The list is
 empty.
 
@@ -157,8 +192,9 @@ own random latency and backpressure, drawn from the test's seed. Reads of
 different IDs may complete out of order, and error responses and responses
 with nothing outstanding can be injected. The model can hold the read
 responses of one ID, hold the grid bursts from a given beat count of the job
-on, and hold write responses, so that bursts are in flight when an abort
-lands.
+on, hold write responses, and close the write channel by holding AWREADY
+and WREADY low (``hold_write_channel``), so that bursts are in flight when an
+abort lands.
 
 A test fails on any of these:
 
@@ -216,8 +252,8 @@ image (``+IMAGE``) of the two runs must be byte-identical. The records include
 ``job_cycles``, so a job whose timing depends on an initial value fails. The
 testbench prints one variable that it leaves without an initial value, and a
 pair whose two runs print the same value fails, so a seed that no longer
-reaches the initial values is caught. The target gives 111 results (37 cases
-twice and 37 comparisons).
+reaches the initial values is caught. The target gives three results per
+case, one for each run and one for the comparison.
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -309,6 +345,28 @@ Directed tests
    * - ``abort_in_flight_dfts``
      - the same on ``abort_dfts``, seeds 1 and 2, with a 30-PRB DFT-s-OFDM
        64QAM job aborted in each phase and a two-layer type 2 job after it
+   * - ``held_beat_job_end``
+     - the two jobs of ``held_beat`` back to back, seeds 1 and 2. Grid read
+       data comes in bursts with random gaps at 60 % RVALID and is held for 60
+       to 250 cycles at the end of each estimation pass. The write channel is
+       closed from the last detection burst of each job until 400 to 900
+       cycles after its data arrived. LLR images, records, pilots and record
+       order are held to the model, and each phase must return exactly the
+       grid beats of its rows. A lane monitor fails the test if the clock
+       enable of ckd_dma is low while a gather lane holds a read beat, or if a
+       beat is left in a lane when a job's record is written with no later
+       grid read issued. The test also fails unless a lane holds a beat after
+       the last grid burst of a job's estimation and of its detection has been
+       accepted, and a beat waits 64 cycles behind the closed write channel.
+   * - ``held_beat_abort``
+     - job 0 of ``held_beat`` aborted once at each of five points (pass 1,
+       pass 2, the last estimation burst, mid-detection and the last
+       detection burst) in an order drawn from the seed, seeds 1 and 2. At
+       each point grid read data is held and the write channel closed, and
+       the test fails unless a lane holds a beat with reads in flight. The
+       aborted job must complete ABORTED, no grid read or LLR burst may follow
+       the abort, and the write monitor and lane monitor run. Job 1 must match
+       the model and, byte for byte, its solo run.
 
 An abort point in estimation is placed by counting grid beats, one pass being
 every beat of the job's DMRS rows on every antenna. The count is exact only
@@ -349,6 +407,11 @@ holds at most 255 jobs, and the generator refuses a case whose rings overlap.
        DMRS and DFT-s-OFDM with pi/2-BPSK, completions in queue order
    * - ``abort_full_band``, ``abort_dfts``
      - the job pairs of the two abort tests, run without an abort
+   * - ``held_beat``
+     - the two CP-OFDM jobs of the held-beat tests on four antennas, with
+       antenna offsets of 0, 4, 12 and 28 and of 24, 8, 20 and 4 bytes at odd
+       first PRBs: 16 PRBs with four 256QAM layers and mapping type A, then
+       11 PRBs with three layers in 256QAM and 64QAM and mapping type B
    * - ``timing_1us_256qam``
      - a 1 µs timing offset with 256QAM (DR-2)
    * - ``cdm_pairs_timing_1us``
@@ -439,6 +502,13 @@ Low-power rules
      - ``gates_idle``, ``light_load``, and the assertions in ``ckd_top`` that
        no valid reaches a gated unit (DR-1)
      - ``make tb-test``
+   * - A unit reports idle only with no work in hand
+     - ``idle_holds_no_work`` at the end of ckd_dma, ckd_dma_gather,
+       ckd_dmrs, ckd_ls, ckd_fint, ckd_tint, ckd_cov, ckd_wgt, ckd_eq,
+       ckd_tdec and ckd_llr, against the rule of the architecture chapter;
+       ``cordic_counted`` and ``cordic_in_step`` in ckd_tint_cfo; the lane
+       monitors of the dma bench and the held-beat tests
+     - unit benches, ``make tb-test``, ``make tb-init``
 
 The lane assertions compare each operand register with its value one cycle
 before, in every cycle after one in which its lane was disabled. Where one
@@ -648,11 +718,21 @@ the gate_inv task of the top level.
      - each unit alone in the gate configuration; abc pdr, or k-induction to
        depth 8 for ckd_dma_gather; covers to depth 40
      - PASS (``make formal-ci``)
+   * - ``fint`` ends, slope
+     - ``fint_est_ends`` and ``fint_slope_once`` under the input rules
+       ``fint_job_held`` and ``fint_pilots_in_order`` (`Unit lemmas`_)
+     - ckd_fint alone; abc pdr, 1,800 s each
+     - FAIL: undecided at pdr frames 23 (ends) and 20 (slope)
+       (``make -C dv/formal/fint formal TASKS="ends slope"``)
+   * - ``fint`` ends_bmc, slope_bmc
+     - the same two lemmas, bounded
+     - smtbmc with yices to depth 40
+     - PASS, no counterexample, in 1,332 s (ends) and 41 s (slope)
    * - ``top`` gate_inv
      - 15 of the 22 gate assertions, with hand-written invariants
        (`Gate invariants`_)
      - the gate_inv model; k-induction to depth 6 (smtbmc with yices)
-     - PASS in 2 min 50 s, 9 min 49 s with the model build
+     - PASS in 51 s
        (``make -C dv/formal/top formal-inv INV_TASKS=gate_inv``)
    * - ``top`` gate_rest
      - the other seven gate assertions and one invariant
@@ -660,15 +740,28 @@ the gate_inv task of the top level.
      - FAIL: undecided at pdr frame 36, none proved
        (``make -C dv/formal/top formal-inv``)
    * - ``top`` est_chain
-     - the gate assertions of grid_est and ls (`Estimation streams`_)
+     - the gate assertions of grid_est and ls, the top-level half of
+       ``fint_job_held`` and the chain invariants (`Estimation streams`_)
      - the est model with the unit lemmas assumed; k-induction to depth 6
-     - PASS in 1 min 13 s at 0.17 GB after a model build of 6 min 25 s
+       (smtbmc with yices)
+     - PASS in 43 s after a model build of about 4 min at 1.38 GB
        (``make -C dv/formal/top formal-est``)
-   * - ``top`` est_cover
+   * - ``top`` est_order
+     - the gate assertions of slope and chan as well
+     - as est_chain, with ``fint_est_ends`` and ``fint_slope_once`` assumed
+     - PASS in 41 s, but the two lemmas are undecided, so slope and chan are
+       not proven
+   * - ``top`` cover_grid_est, cover_ls
      - the est_chain assumptions admit a grid entry taken by ckd_ls and an LS
        estimate taken by ckd_fint
-     - smtbmc with yices to depth 100, 1,500 s
-     - FAIL: no trace up to step 77, limit reached in step 78 at 0.18 GB
+     - a witness assertion that fails exactly at the handshake; abc bmc3 to
+       depth 130
+     - PASS, reached in step 88 (556 s) and step 100 (515 s, 3.35 GB peak)
+   * - ``top`` cover_slope, cover_chan
+     - the est_order assumptions admit a slope and a channel estimate taken
+     - as above, to depth 400
+     - FAIL: cover_slope reaches no trace up to frame 120 in 1,200 s;
+       cover_chan not run
    * - ``top`` est_lemmas
      - the seven gate assertions that gate_inv leaves open
      - the est model without the est_chain invariants; abc pdr, 1,200 s
@@ -694,11 +787,11 @@ the gate_inv task of the top level.
      - not run on the present harness
        (``make -C dv/formal/top formal-phase``)
 
-Of the 22 gate assertions, gate_inv and est_chain prove 17 unbounded. Those
-of pilot, slope, resid, resid_est and chan are undecided, and est_chain has
-no cover trace, so its assumptions are not shown to be free of contradiction
-beyond the six steps of its base case. The gate property holds in every
-simulation through the concurrent assertions in ``ckd_top``.
+Of the 22 gate assertions, gate_inv and est_chain prove 17 unbounded, and the
+traces of cover_grid_est and cover_ls show the est_chain assumptions free of
+contradiction. Those of pilot, slope, resid, resid_est and chan are not
+proven. The gate property holds in every simulation through the concurrent
+assertions in ``ckd_top``.
 
 Top-level harness
 ~~~~~~~~~~~~~~~~~
@@ -873,7 +966,8 @@ proves. ``INV_TASKS`` selects the tasks.
    * - tdec_llr, llr, weights
      - proven
      - ckd_tdec, ckd_llr and ckd_wgt are idle outside the run window and
-       before est_done_q
+       before est_done_q; ckd_fint is idle outside the run window except for
+       its slope CORDIC (``fint_idle_outside``)
    * - chan_rsp, cov_rsp, chan_req, cov_req
      - proven
      - the responses owed by ckd_tint and ckd_cov never exceed the tags
@@ -888,7 +982,10 @@ proves. ``INV_TASKS`` selects the tasks.
    * - grid_est, ls
      - proven by est_chain
      - the unit lemmas and the chain of `Estimation streams`_
-   * - pilot, slope, resid, resid_est, chan
+   * - slope, chan
+     - not proven
+     - est_order, with two ckd_fint lemmas that are undecided
+   * - pilot, resid, resid_est
      - undecided
      - none found
 
@@ -911,6 +1008,11 @@ of the second estimation pass taken in and handed on, and any estimation
 input taken after it. The same properties are concurrent assertions at the
 end of each unit's RTL.
 
+Two helpers under ``dv/formal`` serve the ``ls``, ``fint`` and ``dmrs_gate``
+wrappers. ``fv_claim.sv`` holds one lemma or input rule, asserted where it is
+proven and assumed where it is used, and ``fv_start_in_reset.sv`` assumes
+reset in the first step.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 16 60
@@ -924,8 +1026,7 @@ end of each unit's RTL.
        ckd_dma_gather, unless abort_i is set)
    * - ``*_stays_idle``
      - all four
-     - an idle cycle with no input offered is followed by an idle cycle (for
-       ckd_dma_gather, only with empty lane buffers)
+     - an idle cycle with no input offered is followed by an idle cycle
    * - ``*_end_follows``
      - ``dma_grid``, ``ls``, ``fint``
      - the last entry of pass 2 is handed on only after the unit has taken
@@ -934,6 +1035,26 @@ end of each unit's RTL.
      - ``dma_grid``, ``ls``
      - after the last entry of pass 2, no further estimation output (and for
        ckd_ls an empty pipeline) unless another input has been taken
+   * - ``ls_slope_before_end``
+     - ``ls``
+     - once the last entry of pass 2 has been taken, the slope handshake has
+       happened in the job
+   * - ``fint_est_ends``
+     - ``fint`` ends
+     - no channel estimate after the last one unless another pilot was taken
+   * - ``fint_slope_once``
+     - ``fint`` slope
+     - no slope offered after the slope handshake
+
+``fint_est_ends`` and ``fint_slope_once`` hold only under two input rules.
+``fint_job_held`` requires the job fields that ckd_fint copies, the filter
+coefficients excepted, to be held from one busy cycle to the next.
+``fint_pilots_in_order`` requires the pilots of an estimation pass in index
+order, first and last flags consistent, one pass per position,
+``last_of_pass`` only with ``last``, and no pass 1 pilot after the last one.
+est_chain proves the top-level half of ``fint_job_held``, and no proof
+discharges ``fint_pilots_in_order``. The ``ends`` and ``slope`` tasks, and
+their bounded forms, run only when named in ``TASKS``.
 
 Products and memory reads are cut as in the gate_inv model, and the FIFO and
 skid invariants are proven with the lemmas. abc pdr proves the conjunction
@@ -945,21 +1066,23 @@ idle after one.
 
 .. table:: Unit lemma proofs (``make formal-ci``)
 
-   =============  ===========  ===========  =============================
-   Proof          prove        cover        Model
-   =============  ===========  ===========  =============================
-   ``ls``         PASS, 3 s    PASS, 5 s    452 cells, 98 flip-flops
-   ``fint``       PASS, 182 s  PASS, 31 s   3,252 cells, 364 flip-flops
-   ``dmrs_gate``  PASS, 3 s    PASS, 19 s   1,872 cells, 76 flip-flops
-   ``dma_grid``   PASS, 33 s   PASS, 21 s   9,508 cells, 1,102 flip-flops
-   =============  ===========  ===========  =============================
+   =============  ============================  ===========  =============================
+   Proof          prove                         cover        Model
+   =============  ============================  ===========  =============================
+   ``ls``         PASS, 2 s                     PASS         452 cells, 98 flip-flops
+   ``fint``       PASS, 201 to 417 s, 0.41 GB   PASS, 31 s   3,252 cells, 364 flip-flops
+   ``dmrs_gate``  PASS, 3 s                     PASS, 19 s   1,872 cells, 76 flip-flops
+   ``dma_grid``   PASS, 88 s                    PASS, 38 s   9,508 cells, 1,102 flip-flops
+   =============  ============================  ===========  =============================
 
 Estimation streams
 ~~~~~~~~~~~~~~~~~~
 
 ``make -C dv/formal/top formal-est`` builds the gate_inv model with the unit
 lemmas assumed and the invariants of ``fv_gate_est.sv`` added, and runs
-est_chain, est_cover and est_lemmas, each assuming what gate_inv proves.
+the tasks of ``EST_TASKS`` (est_chain and est_order) and ``EST_COVERS`` (the
+four witness covers), each assuming what gate_inv proves. The est_lemmas task
+runs only when named.
 
 The argument follows the last entry of the second estimation pass from
 ckd_cmd_seq to the channel output of ckd_fint. Once est_done_q is set,
@@ -973,7 +1096,17 @@ takes none late (``no_gather_after_end``) and by ``gather_est_ends`` offers
 no further grid entry. ckd_ls therefore takes none late
 (``no_grid_after_end``) and by ``ls_est_ends`` offers no further LS estimate.
 Outside the run window both units are idle by gate_inv and quiet by the
-lemmas.
+lemmas. est_chain also proves that the decoder answers once per load, so the
+job is held through its run, that the solves end after estimation, and that
+ckd_fint takes no pilot after the last one.
+
+A cover task keeps the est_chain assumptions, and est_order's for slope and
+chan, and turns the gate assertions into one witness assertion that fails
+exactly at a handshake of its stream, so abc bmc3 returns the first trace to
+it. In the grid_est trace reset ends at step 3, the descriptor is at the head
+of the queue at step 48, the load takes steps 49 to 58 and the decode 59 to
+61, the job starts at step 63, the first gather command is offered at 64,
+and ckd_ls takes the first grid entry 24 cycles later.
 
 Assuming the lemmas at the top is sound. Each lemma holds on its unit for
 every input sequence, and in ckd_top the unit sees one such sequence at the
@@ -985,14 +1118,13 @@ failing cycle every ghost flag at the top equals its flag in the unit proof,
 so a failing trace satisfies every assumption up to that cycle and would be
 found.
 
-The other five streams need facts that no lemma states: that ckd_fint emits
-no channel estimate after the last one (chan), that the first-pass slope is
-taken before the second pass starts (slope), that ckd_dmrs has no pilot left
-when ckd_dma_gather has no grid entry left (pilot), and that the residual
-paths of ckd_ls and ckd_fint drain before est_done_q and solve_done_q are set
-(resid, resid_est). The chan lemma fails on ckd_fint alone, because the unit
-copies a free job in every cycle, so it needs a constant job as an input
-assumption that the top level proves.
+est_order adds chan and slope on ``fint_est_ends`` and ``fint_slope_once``,
+which are undecided on ckd_fint alone and rest on the pilot order rule. The
+other three streams need facts that no lemma states: that ckd_dmrs has no
+pilot left when ckd_dma_gather has no grid entry left (pilot), and that the
+residual paths of ckd_ls and ckd_fint drain before est_done_q and
+solve_done_q are set (resid, resid_est). The known issues chapter gives what
+each open stream lacks.
 
 Job queue proof
 ~~~~~~~~~~~~~~~
@@ -1264,14 +1396,24 @@ xor-or                  ``^`` to ``|``
                                 --extra 6``
    m50, m55 to m57, m60 to m65  written for the lane and SRAM   none
                                 select assertions
+   m66 to m78                   written for the idle rule       none
    ===========================  ==============================  =============
 
 Each command reproduces its rows on the RTL and table of its time. m50 and m60
 to m64 each drop the enable of one operand register of an unused lane
 (operator ``enable-drop`` in m50, ``drop-enable`` in m60 to m64), m55 to m57
 turn a lane enable ``&&`` into ``||``, and m65 (``eq-le``) enables the macro
-rows above the addressed one in ``ckd_ram_sp``. The table holds 46 rows, 28
-control and 18 datapath.
+rows above the addressed one in ``ckd_ram_sp``. m66 to m78 are placed by
+hand, not drawn, and each drops one work term from a unit's ``idle_o``
+(operator ``drop-term``): ``!a_valid_q`` in ckd_dma_gather,
+``!cordic_busy`` in ckd_fint_slope, ``!ls_head_valid`` in ckd_fint,
+``fifo_count == '0`` in ckd_fint_resid, and one per unit from m70 to m78
+(``write_idle`` in ckd_dma, ``!seq_busy`` in ckd_dmrs, ``!resid_valid_o``
+in ckd_ls, ``!rsp_valid_q`` in ckd_tint, ``!have_run_q`` in ckd_cov,
+``!tag_valid`` in ckd_wgt, the ``write_layer_q`` term in ckd_eq,
+``!input_valid`` in ckd_tdec and ``report_idle`` in ckd_llr). Their unit
+benches kill them, mostly through ``idle_holds_no_work``. The table holds 59
+rows, 41 control and 18 datapath.
 
 Running
 ~~~~~~~
@@ -1295,34 +1437,34 @@ minutes, most of it the bench's build.
 Outcome
 ~~~~~~~
 
-.. table:: Mutant results (``make mutants``)
+.. table:: Mutant rows
 
-   ==============  ====  ======  ==========  ============  ==================
-   Unit            Rows  Killed  Equivalent  Survived      Bench
-   ==============  ====  ======  ==========  ============  ==================
-   ckd_cmd         4     4       0           0             ``dv/unit/cmd``
-   ckd_cmd_decode  2     2       0           0             ``dv/unit/decode``
-   ckd_dma         4     4       0           0             ``dv/unit/dma``
-   ckd_dmrs        2     2       0           0             ``dv/unit/dmrs``
-   ckd_ls          2     2       0           0             ``dv/unit/ls``
-   ckd_fint        6     6       0           0             ``dv/unit/fint``
-   ckd_tint        3     2       0           1 (m17,       ``dv/unit/tint``
-                                             waived)
-   ckd_cov         4     3       1 (m38)     0             ``dv/unit/cov``
-   ckd_wgt         8     7       0           1 (m64,       ``dv/unit/wgt``
-                                             waived)
-   ckd_eq          4     3       1 (m40)     0             ``dv/unit/eq``
-   ckd_tdec        2     2       0           0             ``dv/unit/tdec``
-   ckd_llr         4     4       0           0             ``dv/unit/llr``
-   leaf library    1     1       0           0             ``dv/unit/lib``
-   total           46    42      2           2
-   ==============  ====  ======  ==========  ============  ==================
+   ==============  ====  ==================
+   Unit            Rows  Bench
+   ==============  ====  ==================
+   ckd_cmd         4     ``dv/unit/cmd``
+   ckd_cmd_decode  2     ``dv/unit/decode``
+   ckd_dma         6     ``dv/unit/dma``
+   ckd_dmrs        3     ``dv/unit/dmrs``
+   ckd_ls          3     ``dv/unit/ls``
+   ckd_fint        9     ``dv/unit/fint``
+   ckd_tint        4     ``dv/unit/tint``
+   ckd_cov         5     ``dv/unit/cov``
+   ckd_wgt         9     ``dv/unit/wgt``
+   ckd_eq          5     ``dv/unit/eq``
+   ckd_tdec        3     ``dv/unit/tdec``
+   ckd_llr         5     ``dv/unit/llr``
+   leaf library    1     ``dv/unit/lib``
+   total           59
+   ==============  ====  ==================
 
-m38 and m40 change a saturating compare (``>`` to ``>=`` in ckd_cov_norm,
-``<`` to ``<=`` in ckd_eq_layer). At the limit the clamp returns the value it
-was given, so no input can tell the mutant from the design, and eqy proves
-both equivalent in every run (106 s for m38 over 647 partitions, 137 s for
-m40 over 208).
+m17 is the only waived row, and m38 and m40 carry an ``eqy`` proof. The
+killed and equivalent counts are those of ``make test`` in the last CI run
+(see the Results table of the README). m38 and m40 change a saturating
+compare (``>`` to ``>=`` in ckd_cov_norm, ``<`` to ``<=`` in ckd_eq_layer).
+At the limit the clamp returns the value it was given, so no input can tell
+the mutant from the design, and eqy proves both equivalent (106 s for m38
+over 647 partitions, 137 s for m40 over 208).
 
 .. list-table:: Waivers
    :header-rows: 1
@@ -1338,14 +1480,6 @@ m40 over 208).
        kills m17 also fails on the design. A SymbiYosys miter under that input
        contract did not finish within 15 minutes with abc pdr or k-induction,
        so the equivalence rests on the argument.
-   * - m64
-     - the z operand load of a disabled layer in ckd_wgt_subst made
-       unconditional. The load copies the layer's accumulators, which are
-       never written while it is disabled, and the mutant makes the copy on
-       every idle cycle, reset included, so the operand takes its one new value
-       in reset, where the hold assertion is off. It differs only when a flush
-       in mid-solve is followed without an idle cycle by a job that disables
-       the layer, which the bench does not produce.
 
 Coverage
 --------
@@ -1477,6 +1611,78 @@ points unhit, because the values it normalizes span a narrow range of
 leading-zero counts. The toggle build and run take about 48 minutes, so the
 measurement is not part of ``make test``.
 
+Netlist simulation
+------------------
+
+``make gate-sim`` runs the synthesized netlists outside CI. The ASAP7 cell
+models come from the ``verilog/stdcell`` folder of the flow platform and the
+macro models from ``dv/macros``. A netlist that is missing, or older than one
+of its RTL sources, fails the target. ``GATE_PARTS`` selects one run per
+entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Entry
+     - Netlist in the run
+   * - ``top`` (default)
+     - the joined ckd_top netlist
+   * - a unit (``cmd``)
+     - that unit, with the rest of ckd_top in RTL
+   * - ``glue``
+     - the top's own logic: the reset synchronizer, the clock gates and the
+       response readies
+   * - entries joined by ``-``
+     - those netlists together
+
+Under Verilator a unit netlist replaces its RTL file, with dummy parameters
+that take the overrides of the ckd_top instance, and a ckd_top netlist is
+renamed and wrapped by ``dv/gate/ckd_top_netlist_wrap.sv``. The cells are
+kept as separate modules and the C++ is built at -O0, because with the cell
+models inlined four unit netlists needed more than 4.5 GB to build. For
+Icarus, yosys (read_slang) writes the RTL part as plain Verilog (``make
+gate-rtl``), one file per unit with every memory mapped to registers and
+logic, and the target fails if any initial value remains.
+
+Each run makes two checks:
+
+* The model case ``one_prb`` (``dv/tests/cases/gate``: a one-PRB CP-OFDM
+  QPSK job on two antennas and a one-PRB DFT-s-OFDM pi/2-BPSK job) runs in the
+  top-level testbench under Verilator, and ``dv/tb/run_tests.py`` holds it to
+  the model's LLR image and records as in the RTL run.
+* ``dv/gate/gate_reset_tb.v`` starts the block from X under Icarus. Every
+  flop, latch and macro output starts at X, and at least one control output
+  must still be X 4 cycles out of reset, so the check cannot pass on an
+  initialised netlist. rst_ni is then held low for 8 cycles with the clock
+  running. From the first cycle after its release, AWVALID, WVALID, BREADY,
+  ARVALID and RREADY, the AXI4-Lite AWREADY, WREADY, BVALID, ARREADY and
+  RVALID, and irq_o must be 0 or 1 at every falling edge for 2,000 cycles. In
+  that first cycle a read of ID and a write of 5 to IRQ_ENABLE start
+  together. Both must return OKAY, ID must read the package's value and
+  IRQ_ENABLE must read back 5.
+
+The unit netlists come from ``make synth SYNTH_TOPS=<unit>``: ckd_cmd 32,533
+cells, ckd_dma 64,525, ckd_dmrs 21,307, ckd_tint 76,879 and ckd_llr 120,788.
+
+.. list-table:: Netlist runs (``make gate-sim``)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Netlists
+     - Result
+   * - glue, cmd, dma, dmrs and tint
+     - reset from X PASS in 2 min 23 s at 3.0 GB
+   * - glue, cmd, dma, dmrs, tint and llr
+     - reset from X PASS in 3 min 0 s at 4.2 GB
+   * - cmd
+     - reset from X PASS; model case stopped with no result after 42 minutes
+       of simulation
+   * - ckd_top
+     - not run, because ckd_top was not synthesized
+   * - wgt, fint, tdec, eq, ls and cov
+     - not run, because these units were not synthesized
+
 Design review
 -------------
 
@@ -1509,8 +1715,12 @@ Results
        the completion ring, 5 abort points for each of 4 seeds
      - ``make tb-test``, ``abort_in_flight``
    * - LLRs and records of every model case against the fixed-point model
-     - within 1 LSB on all 37 cases
+     - within 1 LSB on all 38 cases
      - ``make tb-test``
+   * - Longest wait of a read beat in a gather lane after the last grid burst
+       of a job, seeds 1 and 2
+     - 710 and 736 cycles after estimation, 1,422 and 1,167 after detection
+     - ``make tb-test``, ``held_beat_job_end``
    * - Every model case under two seeds of random initial values
      - identical records and memory images
      - ``make tb-init``
@@ -1543,8 +1753,9 @@ Not run
 
 * ``make coverage`` measures the top-level tests only. The unit benches are
   not in its figures.
-* The gate proof leaves five of 22 assertions undecided, est_chain has no
-  cover trace, and the completion bound is undecided (see `Formal proofs`_).
+* The gate proof leaves five of 22 assertions unproven, cover_slope has no
+  trace, cover_chan has not been run, and the completion bound is undecided
+  (see `Formal proofs`_).
   The top-level tasks outside ``formal-ci`` take from about 8 to 45 minutes
   each with their model builds, so they are not part of ``make test``.
 * The ``phase`` task has not been run on the present harness, and the
@@ -1559,3 +1770,6 @@ Not run
   the RTL accuracy cases.
 * Toggle coverage is not in ``make test`` and was not measured again on the
   present RTL.
+* ``make gate-sim`` is not in ``make test``. No netlist has completed the
+  model case, and the whole ckd_top netlist and six unit netlists have not
+  been simulated (see `Netlist simulation`_).
