@@ -8,6 +8,10 @@ gate_SOURCES       := fv_gate_check.sv fv_gate_bind.sv
 gate_PARAMS        := -G Completion=0 -G MaxPrbs=2
 completion_SOURCES :=
 completion_PARAMS  := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G Bound=1100
+# the light job class of fv_top, with a record that must not come LateCount cycles or later
+light_SOURCES      :=
+light_PARAMS       := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G Bound=740 -G LightJob=1 \
+  -G LateCount=700
 # pass 2 alone, with the record assertion left out of the model
 phase_SOURCES      := fv_phase_check.sv fv_phase_bind.sv
 phase_PARAMS       := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G RecordCheck=0
@@ -20,7 +24,7 @@ PROOFS ?= inv est gate completion
 GATE_ASSERTIONS ?= grid_est pilot slope ls resid resid_est chan
 GATE_JOBS ?= 2
 
-.PHONY: formal formal-gate formal-completion formal-phase formal-undefined formal-inv formal-est sim clean
+.PHONY: formal formal-gate formal-completion formal-light formal-phase formal-undefined formal-inv formal-est sim clean
 
 # a failing proof does not stop the others
 formal:
@@ -66,15 +70,15 @@ comma := ,
 # address-space limit of the completion run, in bytes; a run that hits it fails
 COMPLETION_LIMIT ?= 7000000000
 
-# one task of completion.sby under an address-space limit: $(1) run name, $(2) task, $(3) limit,
-# $(4) label
+# one task of completion.sby, or of the file $(5), under an address-space limit: $(1) run name,
+# $(2) task, $(3) limit, $(4) label
 define run_completion_task
 	@start=$$(date +%s); \
-	prlimit --as=$(3) sby -f -d $(BUILD)/$(1) completion.sby $(2) \
+	prlimit --as=$(3) sby -f -d $(BUILD)/$(1) $(or $(5),completion.sby) $(2) \
 	  > $(BUILD)/$(1).log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
 	frame=$$(sed -n 's/.*engine_0: *\([0-9]*\) [:+] .*/\1/p' $(BUILD)/$(1).log | sort -n | tail -1); \
-	if grep -q "DONE (PASS" $(BUILD)/$(1).log; then \
+	if grep -q "DONE ([A-Z]*, rc=0)" $(BUILD)/$(1).log; then \
 	  echo "PASS: top $(4), $${seconds} s"; \
 	else \
 	  done_status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/$(1).log); \
@@ -92,13 +96,19 @@ $(BUILD)/phase_cut.il: cut_completion.ys
 formal-phase: $(BUILD)/phase_cut.il
 	$(call run_completion_task,phase,phase,$(PHASE_LIMIT),phase$(comma) pass 2 to depth 500)
 
+# the light job class, its bound and then a record at LateCount or later, which must be found
+LIGHT_LIMIT ?= 4500000000
+formal-light: $(BUILD)/light_cut.il
+	$(call run_completion_task,light_bound,bound,$(LIGHT_LIMIT),light job bound,light.sby)
+	$(call run_completion_task,light_late,late,$(LIGHT_LIMIT),light job record at LateCount,light.sby)
+
 # flip-flop bits of the completion model with neither reset nor initial value, by instance
 formal-undefined: $(BUILD)/completion_cut.il list_undefined.py
 	yosys -q -p "read_rtlil $<; write_json $(BUILD)/completion_cut.json"
 	python3 list_undefined.py $(BUILD)/completion_cut.json $(BUILD)/completion_undefined.txt
 
 # elaborate once per model; clock gates become enables so that one clock drives the model
-MODELS  := gate completion gate_inv gate_est phase
+MODELS  := gate completion gate_inv gate_est phase light
 HARNESS := $(wildcard *.sv)
 
 $(MODELS:%=$(BUILD)/%.il): $(BUILD)/%.il: $(HARNESS) $(RTL) declock_memory.py Makefile
@@ -126,16 +136,18 @@ SIM_GATE_SEEDS ?= 10
 SIM_FLAGS      := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
 	--x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module fv_sim_tb
 SIM_MACROS     := $(wildcard $(ROOT)/dv/macros/*.v $(ROOT)/dv/macros/*.f)
-SIM_BINS       := $(SIM_BUILD)/completion/Vfv_sim_tb $(SIM_BUILD)/gate/Vfv_sim_tb
+SIM_BINS       := $(SIM_BUILD)/completion/Vfv_sim_tb $(SIM_BUILD)/gate/Vfv_sim_tb \
+	$(SIM_BUILD)/light/Vfv_sim_tb
 
 sim: $(SIM_BINS)
 	python3 sim/run_seeds.py --completion $(SIM_BUILD)/completion/Vfv_sim_tb \
-	  --gate $(SIM_BUILD)/gate/Vfv_sim_tb --seeds $(SIM_SEEDS) --gate-seeds $(SIM_GATE_SEEDS) \
-	  --out $(SIM_BUILD) $(SIM_OPTIONS)
+	  --gate $(SIM_BUILD)/gate/Vfv_sim_tb --light $(SIM_BUILD)/light/Vfv_sim_tb \
+	  --seeds $(SIM_SEEDS) --gate-seeds $(SIM_GATE_SEEDS) --out $(SIM_BUILD) $(SIM_OPTIONS)
 
 $(SIM_BINS): $(SIM_BUILD)/%/Vfv_sim_tb: $(SIM_SOURCES) $(RTL) $(SIM_MACROS) Makefile
 	@mkdir -p $(SIM_BUILD)
-	verilator $(SIM_FLAGS) $(subst -G ,-G,$($*_PARAMS)) -F $(ROOT)/rtl/ckd_top.f \
+	verilator $(SIM_FLAGS) $(filter-out -GLateCount=%,$(subst -G ,-G,$($*_PARAMS))) \
+	  -F $(ROOT)/rtl/ckd_top.f \
 	  -F $(ROOT)/dv/macros/macros.f $(SIM_SOURCES) --Mdir $(SIM_BUILD)/$* -j 2 \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" > $(SIM_BUILD)/$*_build.log 2>&1 \
 	  || { tail -20 $(SIM_BUILD)/$*_build.log; exit 1; }

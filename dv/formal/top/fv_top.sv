@@ -6,7 +6,9 @@ module fv_top
     parameter bit Completion = 1'b0,
     parameter int unsigned MaxWait = 2,
     parameter int unsigned Bound = 1000,
-    parameter bit RecordCheck = 1'b1
+    parameter bit RecordCheck = 1'b1,
+    parameter bit LightJob = 1'b0,
+    parameter int unsigned LateCount = 0
 ) (
     input logic clk_i,
 
@@ -74,7 +76,57 @@ module fv_top
     end
   end
 
-  assign desc_bits = Completion ? desc_held_q : desc_i;
+  // light job class: the fixed fields are constants rather than assumptions, so that the
+  // model folds them, and the free fields are restricted below
+  function automatic desc_t light_fixed();
+    desc_t job;
+    job = '0;
+    job.prb_count = prb_t'(1);
+    job.mapping_type_b = 1'b1;
+    job.symbol_count = symbol_t'(2);
+    job.num_antennas = 3'd1;
+    job.num_layers = 3'd1;
+    job.layer[0].qm = 4'd2;
+    return job;
+  endfunction
+
+  function automatic desc_t light_free_mask();
+    desc_t mask;
+    mask = '0;
+    mask.tag = '1;
+    mask.slot_number = '1;
+    mask.end_of_slot = 1'b1;
+    mask.irq = 1'b1;
+    mask.carrier_start = '1;
+    mask.prb_start = '1;
+    mask.symbol_start = '1;
+    mask.cdm_no_data = '1;
+    mask.cdm_scramble_en = 1'b1;
+    mask.dmrs_scale = '1;
+    mask.cov_group_log2 = '1;
+    mask.fir_bank = 1'b1;
+    mask.diag_load = '1;
+    mask.layer[0].nid0 = '1;
+    mask.layer[0].nid1 = '1;
+    mask.layer[0].nscid = 1'b1;
+    mask.layer[0].wt_neg = 1'b1;
+    mask.layer[0].wf_neg = 1'b1;
+    mask.layer[0].cdm_group = '1;
+    mask.layer[0].delta = '1;
+    mask.layer[0].stream = '1;
+    mask.grid_base[0] = '1;
+    mask.symbol_stride = '1;
+    mask.llr_base = '1;
+    return mask;
+  endfunction
+
+  localparam desc_t LightFixed = light_fixed();
+  localparam desc_t LightFreeMask = light_free_mask();
+
+  logic [DescBits-1:0] desc_light;
+
+  assign desc_light = (desc_held_q & LightFreeMask) | (LightFixed & ~LightFreeMask);
+  assign desc_bits = LightJob ? desc_light : Completion ? desc_held_q : desc_i;
   assign desc = desc_t'(desc_bits);
 
   always_comb begin
@@ -85,6 +137,21 @@ module fv_top
       assume (desc.prb_count == prb_t'(1));
       assume (desc.num_antennas == 3'd1);
       assume (desc.num_layers == 3'd1);
+    end
+    if (LightJob) begin
+      assume (desc.slot_number < 5'(SlotsPerFrame));
+      assume (desc.carrier_start <= CrbWidth'(MaxCarrierStart));
+      assume (desc.prb_start < prb_t'(CarrierPrbs));
+      assume (desc.symbol_start <= symbol_t'(SymbolsPerSlot - 2));
+      assume (desc.cdm_no_data == 2'd1 || desc.cdm_no_data == 2'd2);
+      assume (2'(desc.layer[0].cdm_group) < desc.cdm_no_data);
+      assume (desc.layer[0].delta == 3'(desc.layer[0].cdm_group));
+      assume (desc.cov_group_log2 <= 3'd4);
+      assume (desc.grid_base[0][1:0] == 2'd0);
+      assume (desc.symbol_stride[1:0] == 2'd0);
+      for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+        assume (desc.llr_base[stream][4:0] == 5'd0);
+      end
     end
   end
 
@@ -166,6 +233,25 @@ module fv_top
 
   assign record_written = record_burst_q && axi_rsp.b_valid && axi_req.b_ready;
 
+  // status of the record, from the first beat of its burst
+  logic record_first_q;
+  logic record_ok_q;
+  record_t record_head;
+
+  assign record_head = record_t'({(RecordBits - BeatBits)'(0), axi_req.w.data});
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      record_first_q <= 1'b0;
+      record_ok_q    <= 1'b0;
+    end else if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      record_first_q <= (axi_req.aw.addr >= RecordBase) && (axi_req.aw.addr < RingEnd);
+    end else if (axi_req.w_valid && axi_rsp.w_ready && record_first_q) begin
+      record_first_q <= 1'b0;
+      record_ok_q    <= record_head.status == StatusOk;
+    end
+  end
+
   // cycles since the doorbell, held at Bound
   localparam int unsigned CountWidth = $clog2(Bound + 1);
 
@@ -197,6 +283,20 @@ module fv_top
       assert (!counting_q || count_q != CountWidth'(Bound) || record_seen_q || record_written);
       record_reached : cover (record_seen_q);
     end
+    // fails on a trace whose OK record comes LateCount cycles or more after the doorbell,
+    // which shows how close to the bound a light job can come
+    if (rst_n && LightJob && LateCount != 0) begin
+      record_before_late :
+      assert (!(record_written && record_ok_q && count_q >= CountWidth'(LateCount)));
+    end
   end
+
+`ifdef VERILATOR
+  if (Completion && RecordCheck) begin : g_record_sva
+    record_in_bound_sva :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        counting_q && count_q == CountWidth'(Bound) |-> record_seen_q || record_written);
+  end
+`endif
 
 endmodule

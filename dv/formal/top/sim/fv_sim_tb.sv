@@ -5,7 +5,8 @@ module fv_sim_tb
     parameter int unsigned MaxPrbs = 2,
     parameter bit Completion = 1'b0,
     parameter int unsigned MaxWait = 2,
-    parameter int unsigned Bound = 1000
+    parameter int unsigned Bound = 1000,
+    parameter bit LightJob = 1'b0
 );
 
   typedef enum int unsigned {
@@ -281,6 +282,25 @@ module fv_sim_tb
     return count;
   endfunction
 
+  // the light job class: a two-symbol mapping type B allocation, one type 1 DMRS symbol, QPSK
+  function automatic desc_t light_desc(bit heavy);
+    desc_t job;
+    int unsigned group;
+    job = legal_desc(1, heavy);
+    job.mapping_type_b = 1'b1;
+    job.symbol_count = symbol_t'(2);
+    job.symbol_start = symbol_t'(below(SymbolsPerSlot - 1));
+    job.dmrs_type2 = 1'b0;
+    job.double_symbol = 1'b0;
+    job.additional_positions = 2'd0;
+    job.cdm_no_data = 2'(1 + below(2));
+    group = below(job.cdm_no_data);
+    job.layer[0].qm = 4'd2;
+    job.layer[0].cdm_group = 2'(group);
+    job.layer[0].delta = 3'(group);
+    return job;
+  endfunction
+
   // any descriptor the harness assumptions allow
   function automatic desc_t free_desc(int unsigned max_prbs);
     desc_t job;
@@ -306,7 +326,8 @@ module fv_sim_tb
       .MaxPrbs   (MaxPrbs),
       .Completion(Completion),
       .MaxWait   (MaxWait),
-      .Bound     (Bound)
+      .Bound     (Bound),
+      .LightJob  (LightJob)
   ) u_fv (
       .clk_i        (clk),
       .desc_i       (desc),
@@ -349,7 +370,11 @@ module fv_sim_tb
       stall_percent[channel] = 25 * below(5);
     end
 
-    desc = Completion ? legal_desc(1, heavy) : legal_desc(MaxPrbs, heavy);
+    if (LightJob) begin
+      desc = light_desc(heavy);
+    end else begin
+      desc = Completion ? legal_desc(1, heavy) : legal_desc(MaxPrbs, heavy);
+    end
     if ($value$plusargs("sweep=%d", sweep)) begin
       sweep_count = sweep_desc(sweep, desc);
       if (sweep >= sweep_count) begin

@@ -81,6 +81,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--completion", type=Path, required=True, help="completion build")
     parser.add_argument("--gate", type=Path, required=True, help="gate build")
+    parser.add_argument("--light", type=Path, help="light job build")
     parser.add_argument("--seeds", type=int, default=100, help="completion seeds per stall mode")
     parser.add_argument("--gate-seeds", type=int, default=10, help="gate seeds per stall mode")
     parser.add_argument("--first-seed", type=int, default=1)
@@ -104,6 +105,9 @@ def main():
             for mode in STALL_MODES for seed in seeds]
     runs += [("gate", options.gate, mode, seed, seed_args(seed, mode))
              for mode in STALL_MODES for seed in gate_seeds]
+    if options.light:
+        runs += [("light", options.light, mode, seed, seed_args(seed, mode))
+                 for mode in STALL_MODES for seed in seeds]
     if options.sweep:
         _, text = run(options.completion, ["+sweep=1000000"], logs / "sweep_count.log",
                       options.timeout)
@@ -143,6 +147,7 @@ def main():
     sweep = {mode: [] for mode in STALL_MODES}
     focused = {mode: [] for mode in STALL_MODES}
     gate = {mode: [] for mode in STALL_MODES}
+    light = {mode: [] for mode in STALL_MODES}
     harness = set()
     for (build, _, mode, seed, _), (code, text), log in outcomes:
         if build == "violate":
@@ -154,7 +159,7 @@ def main():
         if reason:
             failures.append(f"{log}: {reason}")
             continue
-        job = build in ("completion", "sweep", "focus")
+        job = build in ("completion", "sweep", "focus", "light")
         missing = [name for name in (JOB_FIELDS if job else GATE_FIELDS) if name not in fields]
         if missing:
             failures.append(f"{log}: no {', '.join(missing)} in the log")
@@ -162,8 +167,9 @@ def main():
         if job:
             if int(fields["latency"]) > int(fields["bound"]):
                 failures.append(f"{log}: latency {fields['latency']} above {fields['bound']}")
-            harness.add((fields["max_wait"], fields["bound"]))
-            groups = {"completion": completion, "sweep": sweep, "focus": focused}
+            if build != "light":
+                harness.add((fields["max_wait"], fields["bound"]))
+            groups = {"completion": completion, "sweep": sweep, "focus": focused, "light": light}
             groups[build][mode].append((int(fields["latency"]), seed, fields))
         else:
             gate[mode].append(fields)
@@ -188,6 +194,10 @@ def main():
         gated = max(int(entry[2]["gated_after"]) for entry in jobs)
         lines.append(f"overall: min {min(jobs)[0]}, max {max(jobs)[0]} cycles over {len(jobs)} "
                      f"jobs; units gated at most {gated} cycles after the record")
+    if options.light:
+        bounds = sorted({entry[2]["bound"] for results in light.values() for entry in results})
+        lines += table(f"light job build, Bound {', '.join(bounds)}, seeds {seeds.start} to "
+                       f"{seeds.stop - 1} per stall mode", light, "seed")
     if gate_seeds:
         lines.append("")
         lines.append("gate build, free register writes and descriptors:")
