@@ -8,6 +8,7 @@ module fv_top
     parameter int unsigned Bound = 1000,
     parameter bit RecordCheck = 1'b1,
     parameter bit LightJob = 1'b0,
+    parameter bit LightPlaced = 1'b0,
     parameter int unsigned LateCount = 0
 ) (
     input logic clk_i,
@@ -87,12 +88,30 @@ module fv_top
     job.num_antennas = 3'd1;
     job.num_layers = 3'd1;
     job.layer[0].qm = 4'd2;
+    job.slot_number = 5'd7;
+    job.carrier_start = CrbWidth'(100);
+    job.prb_start = prb_t'(102);
+    job.symbol_start = symbol_t'(5);
+    job.cdm_no_data = 2'd1;
+    job.cov_group_log2 = 3'd1;
+    job.layer[0].stream = 2'd1;
+    job.grid_base[0] = addr_t'('h7fe4_4f37_7a40);
+    job.symbol_stride = 32'h10ec;
+    job.llr_base[1] = addr_t'('h3d7c_cbf0_c0c0);
     return job;
   endfunction
 
   function automatic desc_t light_free_mask();
     desc_t mask;
     mask = '0;
+    if (LightPlaced) begin
+      mask.tag = '1;
+      mask.dmrs_scale = '1;
+      mask.diag_load = '1;
+      mask.layer[0].nid0 = '1;
+      mask.layer[0].nid1 = '1;
+      return mask;
+    end
     mask.tag = '1;
     mask.slot_number = '1;
     mask.end_of_slot = 1'b1;
@@ -129,28 +148,32 @@ module fv_top
   assign desc_bits = LightJob ? desc_light : Completion ? desc_held_q : desc_i;
   assign desc = desc_t'(desc_bits);
 
+  // The descriptor is taken in reset, so it is restricted once reset ends. Before that the
+  // held copy is still at its initial value, which is zero in the light model.
   always_comb begin
-    assume (!desc.dfts);
-    assume (desc.slot_seq == '0);
-    assume (desc.prb_count <= prb_t'(MaxPrbs));
-    if (Completion) begin
-      assume (desc.prb_count == prb_t'(1));
-      assume (desc.num_antennas == 3'd1);
-      assume (desc.num_layers == 3'd1);
-    end
-    if (LightJob) begin
-      assume (desc.slot_number < 5'(SlotsPerFrame));
-      assume (desc.carrier_start <= CrbWidth'(MaxCarrierStart));
-      assume (desc.prb_start < prb_t'(CarrierPrbs));
-      assume (desc.symbol_start <= symbol_t'(SymbolsPerSlot - 2));
-      assume (desc.cdm_no_data == 2'd1 || desc.cdm_no_data == 2'd2);
-      assume (2'(desc.layer[0].cdm_group) < desc.cdm_no_data);
-      assume (desc.layer[0].delta == 3'(desc.layer[0].cdm_group));
-      assume (desc.cov_group_log2 <= 3'd4);
-      assume (desc.grid_base[0][1:0] == 2'd0);
-      assume (desc.symbol_stride[1:0] == 2'd0);
-      for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
-        assume (desc.llr_base[stream][4:0] == 5'd0);
+    if (rst_n) begin
+      assume (!desc.dfts);
+      assume (desc.slot_seq == '0);
+      assume (desc.prb_count <= prb_t'(MaxPrbs));
+      if (Completion) begin
+        assume (desc.prb_count == prb_t'(1));
+        assume (desc.num_antennas == 3'd1);
+        assume (desc.num_layers == 3'd1);
+      end
+      if (LightJob) begin
+        assume (desc.slot_number < 5'(SlotsPerFrame));
+        assume (desc.carrier_start <= CrbWidth'(MaxCarrierStart));
+        assume (desc.prb_start < prb_t'(CarrierPrbs));
+        assume (desc.symbol_start <= symbol_t'(SymbolsPerSlot - 2));
+        assume (desc.cdm_no_data == 2'd1 || desc.cdm_no_data == 2'd2);
+        assume (2'(desc.layer[0].cdm_group) < desc.cdm_no_data);
+        assume (desc.layer[0].delta == 3'(desc.layer[0].cdm_group));
+        assume (desc.cov_group_log2 <= 3'd4);
+        assume (desc.grid_base[0][1:0] == 2'd0);
+        assume (desc.symbol_stride[1:0] == 2'd0);
+        for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+          assume (desc.llr_base[stream][4:0] == 5'd0);
+        end
       end
     end
   end
@@ -160,7 +183,7 @@ module fv_top
   localparam int unsigned LlrSpan = 4096;
 
   always_comb begin
-    if (Completion) begin
+    if (rst_n && Completion) begin
       for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
         assume ((AxiAddrWidth + 1)'(desc.llr_base[stream]) + LlrSpan <=
                 (AxiAddrWidth + 1)'(RecordBase) || desc.llr_base[stream] >= RingEnd);
