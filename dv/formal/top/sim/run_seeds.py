@@ -196,7 +196,7 @@ def main():
                      f"jobs; units gated at most {gated} cycles after the record")
     if options.light:
         bounds = sorted({entry[2]["bound"] for results in light.values() for entry in results})
-        lines += table(f"light job build, Bound {', '.join(bounds)}, seeds {seeds.start} to "
+        lines += [""] + table(f"light job build, Bound {', '.join(bounds)}, seeds {seeds.start} to "
                        f"{seeds.stop - 1} per stall mode", light, "seed")
     if gate_seeds:
         lines.append("")
