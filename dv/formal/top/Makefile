@@ -12,6 +12,8 @@ completion_PARAMS  := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G Bound=1100
 light_SOURCES      :=
 light_PARAMS       := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G Bound=740 -G LightJob=1 \
   -G LateCount=700
+light_placed_SOURCES :=
+light_placed_PARAMS  := $(light_PARAMS) -G LightPlaced=1
 # pass 2 alone, with the record assertion left out of the model
 phase_SOURCES      := fv_phase_check.sv fv_phase_bind.sv
 phase_PARAMS       := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G RecordCheck=0
@@ -24,7 +26,7 @@ PROOFS ?= inv est gate completion
 GATE_ASSERTIONS ?= grid_est pilot slope ls resid resid_est chan
 GATE_JOBS ?= 2
 
-.PHONY: formal formal-gate formal-completion formal-light formal-phase formal-undefined formal-inv formal-est sim clean
+.PHONY: formal formal-gate formal-completion formal-light formal-light-placed formal-phase formal-undefined formal-inv formal-est sim clean
 
 # a failing proof does not stop the others
 formal:
@@ -102,13 +104,18 @@ formal-light: $(BUILD)/light_cut.il
 	$(call run_completion_task,light_bound,bound,$(LIGHT_LIMIT),light job bound,light.sby)
 	$(call run_completion_task,light_late,late,$(LIGHT_LIMIT),light job record at LateCount,light.sby)
 
+# the same on the one descriptor of LightPlaced
+formal-light-placed: $(BUILD)/light_placed_cut.il
+	$(call run_completion_task,light_placed_bound,placed_bound,$(LIGHT_LIMIT),placed light job bound,light.sby)
+	$(call run_completion_task,light_placed_late,placed_late,$(LIGHT_LIMIT),placed light job record at LateCount,light.sby)
+
 # flip-flop bits of the completion model with neither reset nor initial value, by instance
 formal-undefined: $(BUILD)/completion_cut.il list_undefined.py
 	yosys -q -p "read_rtlil $<; write_json $(BUILD)/completion_cut.json"
 	python3 list_undefined.py $(BUILD)/completion_cut.json $(BUILD)/completion_undefined.txt
 
 # elaborate once per model; clock gates become enables so that one clock drives the model
-MODELS  := gate completion gate_inv gate_est phase light
+MODELS  := gate completion gate_inv gate_est phase light light_placed
 HARNESS := $(wildcard *.sv)
 
 $(MODELS:%=$(BUILD)/%.il): $(BUILD)/%.il: $(HARNESS) $(RTL) declock_memory.py Makefile
