@@ -662,6 +662,22 @@ the job, and the interrupt causes are raised when the record's own write
 response returns, together with the advance of ``CRING_PROD``. Firmware that
 sees a record can therefore read that job's LLRs.
 
+A light job completes within 740 cycles. A light job has one PRB, one antenna,
+one layer and a valid CP-OFDM descriptor with QPSK, a mapping type B
+allocation of two symbols and one single-symbol type 1 DMRS position without
+additional positions. The count runs from the write response of the
+``DRING_PROD`` write that submits the job to an enabled block with nothing
+queued, with room in the completion ring and a slot sequence number that is
+not ahead of ``SLOT_READY``, and ends with the write response of the job's
+record. The limit holds
+in the configuration with one antenna, ``MaxPrbs`` 1, a two-entry queue,
+``MaxReads`` 2 and ``MaxWrites`` 2, for a memory that serves one read burst
+and one write burst at a time with OKAY responses. That memory holds back
+each address, read beat and write beat for at most 2 cycles, and it returns
+the write response in the cycle after the last write beat. The limit includes
+the clear of the coefficient RAM after reset, because the job may be submitted
+as soon as the registers are written.
+
 The job's DMRS symbols follow TS 38.211 section 6.4.1.1.3 for PUSCH without
 intra-slot frequency hopping. For mapping type A, l0 is 2 or 3 and the
 duration used in the table runs from symbol 0 to the end of the allocation.
