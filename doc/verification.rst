@@ -505,7 +505,8 @@ Low-power rules
    * - A unit reports idle only with no work in hand
      - ``idle_holds_no_work`` at the end of ckd_dma, ckd_dma_gather,
        ckd_dmrs, ckd_ls, ckd_fint, ckd_tint, ckd_cov, ckd_wgt, ckd_eq,
-       ckd_tdec and ckd_llr, against the rule of the architecture chapter;
+       ckd_tdec and ckd_llr, against the rule of the architecture chapter
+       (Clock gating and power);
        ``cordic_counted`` and ``cordic_in_step`` in ckd_tint_cfo; the lane
        monitors of the dma bench and the held-beat tests
      - unit benches, ``make tb-test``, ``make tb-init``
@@ -1717,9 +1718,9 @@ Results
    * - LLRs and records of every model case against the fixed-point model
      - within 1 LSB on all 38 cases
      - ``make tb-test``
-   * - Longest wait of a read beat in a gather lane after the last grid burst
-       of a job, seeds 1 and 2
-     - 710 and 736 cycles after estimation, 1,422 and 1,167 after detection
+   * - A read beat held in a gather lane after the last grid burst of a job
+     - 710 and 736 cycles after the last estimation burst, 1,422 and 1,167
+       after the last detection burst
      - ``make tb-test``, ``held_beat_job_end``
    * - Every model case under two seeds of random initial values
      - identical records and memory images
