@@ -47,10 +47,19 @@ Failing tests
   * The slope and chan covers have no witness trace, so est_order would be
     possibly vacuous even with its lemmas decided.
 * ``make formal``, proof ``top`` completion. The completion bound of 1,100
-  cycles for a one-PRB job is undecided, because abc bmc3 runs out of memory
-  in the one check that decides it (frame 1,129, 13.2 GB resident under a
-  16 GB limit). The phase bounds that sum to 1,064 cycles are derived and
-  partly traced, and none is proven.
+  cycles for a one-PRB job is undecided, because its deciding frame 1,129
+  needs more than 13 GB.
+* ``make formal``, proof ``top`` light. The light job limit of 740 cycles is
+  undecided, because frame 769 needs more than 6.5 GB for the class of light
+  jobs, and the run on one descriptor stopped unfinished. The limit is
+  checked in simulation only.
+* The light model starts every storage element without reset at zero, so a
+  proof on it would cover only that initial state.
+* The completion cut frees memories by name, and the freed memories other
+  than the pass slots of ckd_wgt_ldl have not been checked for bits that
+  steer the job.
+* The late-record task of the light proof has no trace, so how close a light
+  job comes to the limit is not shown.
 
 Missed targets
 --------------

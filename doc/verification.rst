@@ -780,8 +780,28 @@ the gate_inv task of the top level.
        doorbell (`Completion bound`_)
      - the completion model; abc bmc3 to depth 1,132, which decides the
        property
-     - FAIL: undecided, out of memory in frame 1,129
+     - FAIL: undecided, out of memory in frame 1,129, on a cut that freed
+       the pass slots of ckd_wgt_ldl; not run on the present cut
        (``make -C dv/formal/top formal-completion``)
+   * - ``top`` light bound
+     - the record of a light job is written within 740 cycles of the doorbell
+       (`Light job limit`_)
+     - the light model, every light descriptor; abc dc2 and bmc3 to depth
+       772, which decides the property in frame 769
+     - FAIL: undecided, out of memory in frame 769 after 2 min 47 s at
+       5.66 GB resident under a 6.5 GB limit
+       (``make -C dv/formal/top formal-light``)
+   * - ``top`` light late
+     - a light job whose OK record comes 700 cycles or more after the
+       doorbell, a trace that must be found
+     - as above, deciding frame 729
+     - FAIL: undecided, out of memory in frame 729 under a 4.5 GB limit
+   * - ``top`` light placed_bound, placed_late
+     - the two tasks above for one fixed light descriptor
+     - the light_placed model
+     - FAIL: placed_bound stopped after about 5 minutes in frame 769 at
+       5.66 GB; placed_late not run
+       (``make -C dv/formal/top formal-light-placed``)
    * - ``top`` phase
      - pass 2 of a one-PRB job within 112 cycles
      - the completion model with a phase checker; abc bmc3 to depth 500
@@ -846,8 +866,14 @@ contents.
      - every RAM read and product that does not steer the job; the queue RAM,
        the flop FIFOs, the pivot exponents of ckd_wgt, the residual FIFO and
        the four products that find a PRB or a first pilot are kept, because a
-       free flag there can stop a job
+       free flag there can stop a job. The pass slots of ckd_wgt_ldl are kept
+       too, because a free pass tag hangs ckd_wgt_subst.
      - 60,212 cells, 12,513 flip-flops
+   * - light, light_placed
+     - the completion cut, with every storage element without reset starting
+       at zero (``setundef -zero -init``); light_placed also fixes the
+       descriptor
+     - about 90,000 AND gates for light
 
 Completion bound
 ~~~~~~~~~~~~~~~~
@@ -914,6 +940,26 @@ weights and 245 for detection, in a build with phase monitors that no make
 target runs. The ``phase`` task checks the pass 2 row alone and requires the
 first gather of pass 2 within 380 cycles of reset in every job that has taken
 a gather of pass 1.
+
+Light job limit
+~~~~~~~~~~~~~~~
+
+The interface chapter (Jobs) limits a light job to 740 cycles from the write
+response of DRING_PROD to that of its record. ``fv_top.sv`` with
+``LightJob`` allows every light descriptor, with memory waits of at most 2
+cycles, and ``LightPlaced`` fixes one of them. The doorbell falls in step 28
+as in the completion harness, so a run of ``light.sby`` to depth 772 decides
+the bound in frame 769. The late tasks (``LateCount`` 700) expect to fail,
+and their trace would show a light job that both completes and comes within
+40 cycles of the limit. ``LIGHT_LIMIT`` sets the memory limit of both
+targets (4.5 GB by default).
+
+The phases derived from the RTL for a light job are 52 cycles to the job's
+start, 294 to the first gather of pass 2, 58 for pass 2, 233 for the
+weights, 68 for detection and 13 for the record, 718 in all. Simulation
+shows detection 2 cycles and the record 1 cycle longer than derived, so the
+derivation is not exact there, and the longest light job seen took 711
+cycles.
 
 Gate proof
 ~~~~~~~~~~
@@ -1237,9 +1283,9 @@ payload of ckd_wgt                                              15
 Harness in simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make formal-sim`` runs the top-level harness under Verilator in two builds,
-one with the parameters of the completion proof and one with those of the
-gate proof. ``fv_sim_tb.sv`` drives the clock and the free inputs of
+``make formal-sim`` runs the top-level harness under Verilator in three
+builds, with the parameters of the completion proof, of the gate proof and of
+the light model. ``fv_sim_tb.sv`` drives the clock and the free inputs of
 ``fv_top`` from a seed, and every assumption stays active except the one that
 holds the clock input low for the formal model. The 22 gate assertions are
 bound in both builds beside the RTL's own, and the completion build also
@@ -1258,7 +1304,10 @@ In the gate build new descriptors, legal three times in four, and random
 register writes arrive at random times. ``make formal-sim`` completes 104
 jobs in its 30 gate runs, 48 of them OK, and fails if none is OK. It also runs
 four jobs that each break one assumption and fails unless each stops on it.
-The summary is in ``build/formal_sim/latency.txt``.
+The summary is in ``build/formal_sim/latency.txt``. In the light build
+``record_in_bound_sva`` holds 120 seeded light jobs to 740 cycles, and they
+take 682 to 708 cycles. A build with the bound at 690 fails it in 8 of 15
+runs.
 
 .. list-table:: Doorbell to record write response, in cycles
    :header-rows: 1
@@ -1755,8 +1804,8 @@ Not run
 * ``make coverage`` measures the top-level tests only. The unit benches are
   not in its figures.
 * The gate proof leaves five of 22 assertions unproven, cover_slope has no
-  trace, cover_chan has not been run, and the completion bound is undecided
-  (see `Formal proofs`_).
+  trace, cover_chan has not been run, and the completion bound and the light
+  job limit are undecided (see `Formal proofs`_).
   The top-level tasks outside ``formal-ci`` take from about 8 to 45 minutes
   each with their model builds, so they are not part of ``make test``.
 * The ``phase`` task has not been run on the present harness, and the
