@@ -47,17 +47,16 @@ Failing tests
   * The slope and chan covers have no witness trace, so est_order would be
     possibly vacuous even with its lemmas decided.
 * ``make formal``, proof ``top`` completion. The completion bound of 1,100
-  cycles for a one-PRB job is undecided, because its deciding frame 1,129
-  needs more than 13 GB.
+  cycles for a one-PRB job is undecided, because its deciding frame needs
+  more than 13 GB.
 * ``make formal``, proof ``top`` light. The light job limit of 740 cycles is
-  undecided, because frame 769 needs more than 6.5 GB for the class of light
-  jobs, and the run on one descriptor stopped unfinished. The limit is
+  undecided, because its deciding frame runs out of memory for the class of
+  light jobs, and the run on one descriptor stopped unfinished. The limit is
   checked in simulation only.
 * The light model starts every storage element without reset at zero, so a
   proof on it would cover only that initial state.
-* The completion cut frees memories by name, and the freed memories other
-  than the pass slots of ckd_wgt_ldl have not been checked for bits that
-  steer the job.
+* The completion cut frees memories by name, and not every freed memory has
+  been checked for bits that steer the job.
 * The late-record task of the light proof has no trace, so how close a light
   job comes to the limit is not shown.
 
@@ -110,9 +109,10 @@ Weaknesses
 * The pivot seed clamp in ckd_wgt_ldl and the clamp at a reciprocal input of
   exactly 2^15 have no directed case.
 * Means over counts that are not powers of two (N = 3 or 273, for example)
-  are still up to about 7e-5 low, within the error of the reciprocal.
-* No netlist has completed the gate-level model case. The ckd_cmd run was
-  stopped with no result after 42 minutes of simulation.
+  are up to about 7e-5 low, because the reciprocal is exact only at powers
+  of two.
+* No netlist has completed the gate-level model case, because the runs are
+  slow and the ckd_cmd run was stopped with no result.
 * The whole ckd_top netlist has not been simulated, because ckd_top was not
   synthesized while the layout runs held the memory.
 * The netlists of ckd_wgt, ckd_fint, ckd_tdec, ckd_eq, ckd_ls and ckd_cov

@@ -1690,8 +1690,8 @@ Under Verilator a unit netlist replaces its RTL file, with dummy parameters
 that take the overrides of the ckd_top instance, and a ckd_top netlist is
 renamed and wrapped by ``dv/gate/ckd_top_netlist_wrap.sv``. The cells are
 kept as separate modules and the C++ is built at -O0, because with the cell
-models inlined four unit netlists needed more than 4.5 GB to build. For
-Icarus, yosys (read_slang) writes the RTL part as plain Verilog (``make
+models inlined four of the unit builds exceed their memory limit, as the
+known issues chapter states. For Icarus, yosys (read_slang) writes the RTL part as plain Verilog (``make
 gate-rtl``), one file per unit with every memory mapped to registers and
 logic, and the target fails if any initial value remains.
 
