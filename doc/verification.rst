@@ -57,7 +57,8 @@ Levels
 ``make tb-init``, ``make accuracy-test``, ``make coverage``, ``make
 formal-ci``, ``make formal-sim`` and ``make mutants``. The full accuracy
 sweep, the LLR ratio table, toggle coverage, the proofs outside
-``formal-ci`` and ``make gate-sim`` run only when named. Assertions are on in every simulation.
+``formal-ci`` and ``make gate-sim`` run only when named. Assertions are on in
+every simulation.
 
 Model tests
 -----------
@@ -153,12 +154,11 @@ is on in each bench.
        are more than 32 cycles apart. One run (seed 5) starts a one-layer job
        from random state. Job 6 has one PRB and one segment, so its tag waits
        alone for its responses. Job 7 is a DFT-s-OFDM job over 16 PRBs whose
-       segment mean uses the reciprocal of exactly 1.0, so a reciprocal that is
-       not exact at 2^15 fails it (segment inverse bias 52728 instead of
-       52725). In "switch in
-       mid-solve" the 4x4 job before the third job (a one-layer DFT-s-OFDM job)
-       runs again and is flushed 0 to 31 cycles after its first PRB of
-       weights. The flush cycle already carries the new job, so no idle cycle
+       segment mean uses the reciprocal of exactly 1.0, so a reciprocal that
+       is not exact at 2^15 fails it (segment inverse bias 52728 instead of
+       52725). In "switch in mid-solve" the 4x4 job before the third job (a
+       one-layer DFT-s-OFDM job) runs again and is flushed 0 to 31 cycles
+       after its first PRB of weights. The flush cycle already carries the new job, so no idle cycle
        with the old layer enables lies between. ``pair_operand_held`` checks
        the operands of the dropped layers, and the new job's weights must be
        bit-exact with ``wgt_ref.py``. This case kills m64.
@@ -506,8 +506,7 @@ Low-power rules
      - ``idle_holds_no_work`` at the end of ckd_dma, ckd_dma_gather,
        ckd_dmrs, ckd_ls, ckd_fint, ckd_tint, ckd_cov, ckd_wgt, ckd_eq,
        ckd_tdec and ckd_llr, against the rule of the architecture chapter
-       (Clock gating and power);
-       ``cordic_counted`` and ``cordic_in_step`` in ckd_tint_cfo; the lane
+       (Clock gating and power); ``cordic_counted`` and ``cordic_in_step`` in ckd_tint_cfo; the lane
        monitors of the dma bench and the held-beat tests
      - unit benches, ``make tb-test``, ``make tb-init``
 
