@@ -244,9 +244,19 @@ module ckd_dma_pack
     (flush_pending_q || done_q) |-> !placed_valid_q)
   else $error("ckd_dma_pack: llr data after the job's last transfer");
 
+  // The job fields are only valid while its transfers are placed, and the sum is taken
+  // over every stream because the stream bases wrap at the beat.
+  int unsigned transfer_bytes;
+  always_comb begin
+    transfer_bytes = 0;
+    for (int unsigned s = 0; s < MaxStreams; s++) begin
+      transfer_bytes += 32'(stream_bytes_q[s]);
+    end
+  end
+
   transfer_fits_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (32'(stream_base_q[MaxStreams-1]) + 32'(stream_bytes_q[MaxStreams-1])) <= BeatBytes)
+    placed_valid_q && placed_data_q |-> transfer_bytes <= BeatBytes)
   else $error("ckd_dma_pack: a transfer takes more than a beat");
 
   for (genvar s = 0; s < MaxStreams; s++) begin : g_checks

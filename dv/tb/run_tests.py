@@ -44,7 +44,7 @@ CASE_TESTS = [
     ("seq_read_error", "seq_read_error", "dfts_back_to_back", None, [1]),
     ("llr_write_error", "llr_write_error", "back_to_back", None, [1, 2]),
     ("prb_position", "prb_position", "prb_position_24", None, [1]),
-    ("held_beat_job_end", "held_beat_job_end", "held_beat", None, [1, 2]),
+    ("held_beat_job_end", "held_beat_job_end", "held_beat", None, [1, 2, 58]),
     ("held_beat_abort", "held_beat_abort", "held_beat", None, [1, 2]),
 ]
 
