@@ -406,58 +406,62 @@ figure above.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below come from ``make pnr`` runs of the present RTL at 2.78 ns,
-as printed by ``make pnr-report-<unit>``. The slacks are those of the data
-pins, and the reset checks are those from ``rst_ni`` to the asynchronous set
-and clear pins. Cells are standard cells without fill, tap and decap cells.
-Neither unit has a routed figure. The routing of ckd_dmrs has not finished,
-and ckd_cmd stops in clock tree synthesis, as the known issues list.
+The figures below come from ``make pnr`` runs of the present RTL and
+constraints at 2.78 ns, as printed by ``make pnr-report-<unit>``. The slacks
+are those of the data pins, and the reset checks are those from ``rst_ni`` to
+the asynchronous set and clear pins. Cells are standard cells without fill,
+tap and decap cells. ckd_cmd is routed. ckd_dmrs has been taken through clock
+tree synthesis and global routing, and its detailed routing has not been run
+with the present constraints (see the known issues).
 
 .. list-table:: Units after layout (``make pnr``)
    :header-rows: 1
    :widths: 40 30 30
 
    * - Figure
-     - ckd_dmrs
      - ckd_cmd
+     - ckd_dmrs
    * - Stage of the figures
-     - clock tree synthesis
-     - detailed placement
+     - routed (``6_finish_timing.rpt``)
+     - clock tree synthesis (``PNR_STAGE=cts``)
    * - Setup WNS at WC
-     - 1,085.4 ps
-     - 816.4 ps (with recovery, both corners)
+     - 517.1 ps
+     - 1,064.8 ps
    * - Setup TNS at WC
      - 0.0 ps
      - 0.0 ps
    * - Hold WNS at BC
-     - 0.0 ps
-     - not timed
+     - 9.3 ps
+     - 33.6 ps
    * - Reset recovery at WC (BC)
-     - 1,699.2 ps (1,861.5 ps)
-     - not timed
+     - 1,423.1 ps (1,661.3 ps)
+     - 1,539.8 ps (1,717.3 ps)
    * - Reset removal at BC (WC)
-     - 1.2 ps (71.9 ps)
-     - not timed
-   * - Routed DRC violations
-     - not routed
+     - 69.0 ps (74.3 ps)
+     - 37.3 ps (30.5 ps)
+   * - Hold buffers added after clock tree synthesis
+     - none
+     - none
+   * - Router DRC violations
+     - 0, and no antenna violation
      - not routed
    * - Utilization of the core
-     - 42.0% of 21,764.5 µm²
-     - 40% of 21,281.3 µm²
+     - 42.1% of 20,192.7 µm²
+     - 40.3% of 20,570.4 µm²
    * - Cells
-     - 31,858, 3,557.8 µm²
-     - not counted
+     - 35,849, 5,029.0 µm²
+     - 21,264, 2,711.4 µm²
    * - Macros
-     - 2, 5,586.0 µm²
      - 3, 3,463.3 µm²
+     - 2, 5,586.0 µm²
    * - Total power at WC (BC)
-     - 5.77 mW (8.14 mW)
-     - not reported
+     - 7.87 mW (10.50 mW)
+     - 5.17 mW (7.15 mW)
+   * - Wall time and peak memory of the run
+     - 2 h 5 min, 15.2 GB
+     - not measured to the end
 
-The ckd_dmrs figures are those of ``make pnr-report-ckd_dmrs PNR_STAGE=cts``.
-Its global route has no overflow, and after global routing its worst setup
-slack is 877.4 ps (``5_global_route.rpt``). The ckd_cmd figures are those of
-the flow's ``3_detailed_place.rpt`` and of its floorplan log, with ideal
-clocks. Hold repair of ckd_cmd after clock tree synthesis meets hold with
-12,372 buffers at the 40% limit, and the detailed placement that follows
-cannot place 73 of them (DPL-0036).
+The worst setup path of ckd_cmd runs from ``unit_idle_i[1]`` to ``clk_en_o[1]``,
+an input-to-output path that spends the input and the output delay. Its
+detailed routing converged in five iterations and peaked at 15.2 GB. The run
+used six threads (``PNR_CORES=6``) on a machine shared with other builds.
