@@ -179,7 +179,7 @@ Top-level testbench
 
 The testbench under ``dv/tb`` holds the block, an AXI memory model, a
 firmware driver over AXI4-Lite, the LLR image and record checkers and a pilot
-monitor. ``make tb-test`` runs 86 tests: 29 directed runs, 19 runs of tests
+monitor. ``make tb-test`` runs 87 tests: 29 directed runs, 20 runs of tests
 built on model cases and the 38 model cases. Tests listed in
 ``dv/tests/known_failing.txt`` are reported as known failures. The list is
 empty.
@@ -346,7 +346,7 @@ Directed tests
      - the same on ``abort_dfts``, seeds 1 and 2, with a 30-PRB DFT-s-OFDM
        64QAM job aborted in each phase and a two-layer type 2 job after it
    * - ``held_beat_job_end``
-     - the two jobs of ``held_beat`` back to back, seeds 1 and 2. Grid read
+     - the two jobs of ``held_beat`` back to back, seeds 1, 2 and 58. Grid read
        data comes in bursts with random gaps at 60 % RVALID and is held for 60
        to 250 cycles at the end of each estimation pass. The write channel is
        closed from the last detection burst of each job until 400 to 900
