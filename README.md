@@ -53,6 +53,30 @@ completion rings in memory and an AXI4-Lite register file.
 
 The known issues chapter lists what does not work yet.
 
+## Release
+
+This is version 0.1 of the block (the ID register reads 0x434B4401). It is
+not release 1.0, because the release needs a routed layout of both ckd_cmd
+and ckd_dmrs, and only ckd_cmd is routed. The known issues list no data
+corruption or hang. Beyond the ckd_dmrs routing, this version lacks the
+following, each listed in the known issues:
+
+- a decided completion bound, both for the one-PRB job of the heavy
+  harness (1,100 cycles) and for the light job class of the interface
+  chapter (740 cycles, checked in simulation only);
+- proofs of five of the 22 gate assertions (pilot, slope, resid, resid_est
+  and chan), which hold in every simulation;
+- the synthesized netlist through a top-level model case, and the whole
+  ckd_top netlist in simulation (the reset check from X passes with the
+  glue, ckd_cmd, ckd_dma, ckd_dmrs, ckd_tint and ckd_llr netlists);
+- the size and leakage budget of the architecture.
+
+`make pnr` lays out ckd_cmd and ckd_dmrs, the units under 40,000 cells, as
+tops of their own. The other units and the whole block are synthesized and
+timed only (`make synth`), because detailed routing took 15.2 GB for the
+35,849 cells of ckd_cmd, and the next smallest unit, ckd_dma, has about
+65,000 cells against the 24 GB of the build machines.
+
 ## Build and test
 
 CI runs, from a clean clone:
@@ -72,7 +96,9 @@ the proof harness in simulation and every mutant.
 
 `make formal` runs every proof, `make accuracy` the full accuracy sweep,
 `make synth` the OpenROAD flow's synthesis of the whole block for ASAP7, and
-`make pnr` the layout of ckd_dmrs and ckd_cmd as tops of their own. The
+`make pnr` the layout of ckd_dmrs and ckd_cmd as tops of their own, and
+`make gate-sim` the synthesized netlists in simulation (`GATE_PARTS` names
+the netlists, the rest of ckd_top stays RTL). The
 tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy,
 OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 
@@ -98,7 +124,7 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.1 % | `make tb-test`, `light_load` |
 | One 24-PRB job at PRB 0, 124 and 249 of a 273-PRB carrier | 5,830, 5,827 and 5,815 cycles, unit counters within 15 cycles | `make tb-test`, `prb_position` |
 | Use case 5, the job after an abort with bursts in flight against its solo run | identical LLR image and record, no write outside the LLR regions, 5 abort points for each of 4 seeds | `make tb-test`, `abort_in_flight` |
-| LLRs and records of every model case against the fixed-point model | within 1 LSB on all 37 cases | `make tb-test` |
+| LLRs and records of every model case against the fixed-point model | within 1 LSB on all 38 cases | `make tb-test` |
 | Every model case under two seeds of random initial values | identical records and memory images | `make tb-init` |
 | Use case 2, RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 672 layers | `make accuracy` |
 | Use case 2, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 237 layers, 177 in four-layer jobs | `make accuracy` |
@@ -108,7 +134,10 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Mutants | 42 killed, 2 proved equivalent, 2 waived, of 46 | `make mutants` |
 | Gate assertions proved unbounded | 17 of 22 | `make formal` |
 | Completion bound of a one-PRB job, 1,100 cycles | undecided | `make formal` |
+| Completion of a light job (interface chapter), limit 740 cycles | undecided by proof; 682 to 708 cycles over 120 seeded jobs | `make formal`, `make formal-sim` |
+| Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with the glue, ckd_cmd, ckd_dma, ckd_dmrs, ckd_tint and ckd_llr netlists, the rest RTL | `make gate-sim` |
+| A model case on a synthesized netlist | no result: the ckd_cmd run was stopped after 42 minutes | `make gate-sim` |
 | Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,549,393 cells and macros, 90,433 flip-flops | `make synth` |
 | Setup and hold at 2.78 ns before placement | met, worst setup slack 808.2 ps, worst hold slack 40.3 ps | `make synth` |
-| ckd_dmrs layout at 2.78 ns after clock tree synthesis | setup WNS 1,085.4 ps (WC), hold WNS 0.0 ps (BC), reset recovery 1,699.2 ps (WC), removal 1.2 ps (BC), routing not finished | `make pnr`, ckd_dmrs |
-| ckd_cmd layout at 2.78 ns | stops in clock tree synthesis on hold buffers behind the input ports, 816.4 ps worst setup slack after placement | `make pnr`, ckd_cmd |
+| ckd_cmd layout at 2.78 ns, routed | setup WNS 517.1 ps (WC), hold WNS 9.3 ps (BC), reset recovery 1,423.1 ps (WC) and removal 69.0 ps (BC), 0 router DRC violations, 2 h 5 min at 15.2 GB peak | `make pnr`, ckd_cmd |
+| ckd_dmrs layout at 2.78 ns after clock tree synthesis | setup WNS 1,064.8 ps (WC), hold WNS 33.6 ps (BC), reset recovery 1,539.8 ps (WC) and removal 37.3 ps (BC), no hold buffers; detailed routing not run | `make pnr`, ckd_dmrs |
