@@ -9,9 +9,10 @@ Features not built
 ------------------
 
 * Layout of the units other than ckd_dmrs and ckd_cmd. ``make pnr`` takes only
-  these two, the units under 45,000 cells, because detailed routing of
-  ckd_dmrs (32,000 cells) needed more than 12 GB and the next smallest unit,
-  ckd_dma, would not fit on the 24 GB build machines by the same measure.
+  these two, the units under 40,000 cells, because detailed routing of
+  ckd_cmd (35,849 cells) peaked at 15.2 GB, and the next smallest unit,
+  ckd_dma (about 65,000 cells), would not fit on the 24 GB build machines by
+  the same measure.
 * Layout of ``ckd_top``. By the same measure its 1,549,393 cells and macros
   would need more than 500 GB. Its timing is the ``make synth`` figure before
   placement, so the recovery and removal checks of the synchronized reset are
@@ -66,13 +67,17 @@ Missed targets
 * Size and leakage budget. ``make synth`` gives 1,549,393 cells and macros
   and 90,433 flip-flops, against the architecture's budget of 1.2 million and
   80,000. The synthesis chapter gives the figures by unit.
-* ``make pnr`` of ckd_cmd stops in clock tree synthesis. Hold repair at BC
-  needs 12,372 buffers behind the input ports, because the minimum input
-  delays are set against the ideal clock, and detailed placement then fails
-  to place 73 of them (DPL-0036).
-* ``make pnr`` of ckd_dmrs has not finished detailed routing. Runs on the
-  shared machine were stopped for memory or time, the last one in its second
-  pass with 2,131 violations left, so no routed figure is known.
+* ``make pnr`` of ckd_dmrs has no routed figure. With the present constraints
+  it meets setup, hold and the reset checks after clock tree synthesis, with
+  no hold buffer, and its detailed routing was not run, because it could not
+  run alone on the build machine before the final test run. Earlier runs
+  under the previous input constraints, with 5,259 hold buffers, were stopped
+  for memory or time in detailed routing.
+* ``make synth`` of ``ckd_top`` was not run on the present RTL, because the
+  layout runs held the build machine's memory. The size and timing figures
+  of the whole block are those of the RTL before the idle terms of ckd_cov
+  and ckd_eq, the busy output of ckd_cordic and the 17-bit reciprocal, which
+  add a few flip-flops and widen one multiplier operand of ckd_wgt_out.
 * ckd_wgt, the largest unit (340,770 cells), holds its solve state in flops:
   the substitution accumulators and Z copy (4,416 bits), three LDL solve
   slots (3 × 1,037 bits), the output stage's copy of X (1,280 bits) and the
@@ -102,10 +107,6 @@ Weaknesses
   because write backpressure does not reach ckd_ls.
 * The gather lane monitor runs only in ``held_beat_job_end`` and
   ``held_beat_abort``.
-* ``make accuracy`` was not run on the present reciprocal, so its figures
-  are those of the design before it. The sweep has no DFT-s-OFDM case, and
-  the reciprocal reaches CP-OFDM only through the sample counts of ckd_cov and
-  the PRB count of ckd_llr_report.
 * The pivot seed clamp in ckd_wgt_ldl and the clamp at a reciprocal input of
   exactly 2^15 have no directed case.
 * Means over counts that are not powers of two (N = 3 or 273, for example)
