@@ -927,13 +927,13 @@ module ckd_fint
     est_end_out_q && !est_late_q |-> !chan_valid_o)
   else $error("ckd_fint: channel estimate after the last one");
 
-  // one slope per job
+  // one slope per job, which ends with its last channel estimate or a flush
   logic slope_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slope_out_q <= 1'b0;
-    end else if (flush_i) begin
+    end else if (flush_i || (chan_valid_o && chan_ready_i && chan_o.last_of_est)) begin
       slope_out_q <= 1'b0;
     end else if (slope_valid_o && slope_ready_i) begin
       slope_out_q <= 1'b1;
