@@ -69,13 +69,15 @@ run_proofs = @status=0; for dir in $(1); do $(MAKE) -C $$dir formal || status=1;
 formal:
 	$(call run_proofs,$(FORMAL_DIRS))
 
-# the proofs that fit in CI: the proofs of these folders and the top-level gate assertions that
-# the invariants prove; the rest of the top level runs only under make formal
+# the proofs that fit in CI: the proofs of these folders, the top-level gate assertions that
+# the invariants prove and the est_chain proof; the rest of the top level, the est_chain witness
+# covers included, runs only under make formal
 FORMAL_CI_DIRS := dv/formal/dmrs_jump dv/formal/dma dv/formal/cmd dv/formal/ls dv/formal/fint \
   dv/formal/dmrs_gate dv/formal/dma_grid
 
 formal-ci:
-	$(call run_proofs,$(FORMAL_CI_DIRS),$(MAKE) -C dv/formal/top formal-inv INV_TASKS=gate_inv || status=1;)
+	$(call run_proofs,$(FORMAL_CI_DIRS),$(MAKE) -C dv/formal/top formal-inv INV_TASKS=gate_inv || status=1; \
+	  $(MAKE) -C dv/formal/top formal-est EST_TASKS=est_chain EST_COVERS= || status=1;)
 
 # the top-level proof harness in simulation, with its latency summary in
 # build/formal_sim/latency.txt

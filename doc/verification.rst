@@ -658,7 +658,8 @@ passes only when SymbiYosys reports PASS, and a proof that times out, runs
 out of memory or stops short of its depth fails. ``make formal`` runs every
 proof. ``make formal-ci``, which ``make test`` runs, takes the ``dmrs_jump``,
 ``dma``, ``cmd``, ``ls``, ``fint``, ``dmrs_gate`` and ``dma_grid`` proofs and
-the gate_inv task of the top level.
+the gate_inv and est_chain tasks of the top level, without the witness covers
+of est_chain.
 
 .. list-table::
    :header-rows: 1
