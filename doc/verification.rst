@@ -745,7 +745,7 @@ of est_chain.
        ``fint_job_held`` and the chain invariants (`Estimation streams`_)
      - the est model with the unit lemmas assumed; k-induction to depth 6
        (smtbmc with yices)
-     - PASS in 43 s after a model build of about 4 min at 1.38 GB
+     - PASS in 33 s after the model build, 150 s in all at 1.39 GB
        (``make -C dv/formal/top formal-est``)
    * - ``top`` est_order
      - the gate assertions of slope and chan as well
@@ -1095,7 +1095,9 @@ reset in the first step.
 
 ``fint_est_ends`` and ``fint_slope_once`` hold only under two input rules.
 ``fint_job_held`` requires the job fields that ckd_fint copies, the filter
-coefficients excepted, to be held from one busy cycle to the next.
+coefficients excepted, to be held from one busy cycle to the next. A slope
+angle that ends alone after a flush does not count as busy, because its
+result is dropped and the next job may already be loaded.
 ``fint_pilots_in_order`` requires the pilots of an estimation pass in index
 order, first and last flags consistent, one pass per position,
 ``last_of_pass`` only with ``last``, and no pass 1 pilot after the last one.
