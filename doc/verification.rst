@@ -1564,18 +1564,18 @@ wider than 256 bits and is reported, not checked.
    ============  ==============  ==============
    ckd_top       100.0 % (1)     no branch
    ckd_cmd       99.6 % (255)    100.0 % (250)
-   ckd_dma       100.0 % (190)   100.0 % (202)
+   ckd_dma       100.0 % (192)   100.0 % (202)
    ckd_dmrs      100.0 % (78)    100.0 % (94)
-   ckd_ls        98.6 % (69)     98.0 % (98)
-   ckd_fint      98.6 % (147)    95.7 % (184)
-   ckd_tint      100.0 % (67)    100.0 % (96)
-   ckd_cov       95.2 % (104)    97.8 % (134)
-   ckd_wgt       97.8 % (324)    93.8 % (320)
+   ckd_ls        98.6 % (72)     98.0 % (100)
+   ckd_fint      98.7 % (153)    95.7 % (188)
+   ckd_tint      100.0 % (71)    100.0 % (100)
+   ckd_cov       95.3 % (106)    97.8 % (134)
+   ckd_wgt       97.8 % (324)    94.1 % (320)
    ckd_eq        100.0 % (80)    92.1 % (126)
-   ckd_tdec      91.2 % (445)    91.5 % (448)
-   ckd_llr       100.0 % (119)   96.7 % (122)
-   leaf library  94.7 % (321)    95.6 % (456)
-   all RTL       96.7 % (2,200)  95.8 % (2,530)
+   ckd_tdec      91.5 % (445)    92.0 % (448)
+   ckd_llr       100.0 % (119)   97.5 % (122)
+   leaf library  94.7 % (321)    96.1 % (458)
+   all RTL       96.8 % (2,217)  96.1 % (2,542)
    ============  ==============  ==============
 
 Exclusions are Verilator coverage pragmas, each with its reason in the

@@ -130,7 +130,7 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Use case 2, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 237 layers, 177 in four-layer jobs | `make accuracy` |
 | Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
 | ckd_wgt solve interval, limit 32 cycles | 32 cycles | `make unit-test` |
-| Line and branch coverage, target 90 % | 96.7 % and 95.8 %, every unit at 90 % or more | `make coverage` |
+| Line and branch coverage, target 90 % | 96.8 % and 96.1 %, every unit at 90 % or more | `make coverage` |
 | Mutants | 42 killed, 2 proved equivalent, 2 waived, of 46 | `make mutants` |
 | Gate assertions proved unbounded | 17 of 22 | `make formal` |
 | Completion bound of a one-PRB job, 1,100 cycles | undecided | `make formal` |
