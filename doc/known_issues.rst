@@ -14,7 +14,7 @@ Features not built
   ckd_dma (about 65,000 cells), would not fit on the 24 GB build machines by
   the same measure.
 * Layout of ``ckd_top``. By the same measure its 1,549,393 cells and macros
-  would need more than 500 GB. Its timing is the ``make synth`` figure before
+  would need more than 600 GB. Its timing is the ``make synth`` figure before
   placement, so the recovery and removal checks of the synchronized reset are
   timed only in the unit layouts.
 

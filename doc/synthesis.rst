@@ -333,7 +333,7 @@ layout run is that of ``make synth SYNTH_TOPS=<unit>``. The target is in
 ``PNR_TOPS`` names the units (``ckd_dmrs ckd_cmd`` by default),
 ``make pnr-<unit>`` runs one, and each run uses ``PNR_CORES`` threads (four
 by default). A unit takes one to several hours, depending on the load of the
-machine, and its detailed routing needs more than 12 GB of free memory.
+machine, and its detailed routing needs about 15 GB of free memory.
 
 .. list-table::
    :header-rows: 1
@@ -397,10 +397,10 @@ or incomplete, a section is missing or a line does not parse.
 synthesis (timing, area and power of ``4_cts_final.rpt``) while the routing
 is still running.
 
-``ckd_top`` is not placed and routed. The detailed routing of ckd_dmrs took
-more than 12 GB for 32,000 cells, so the 1,549,393 cells and macros of
-``ckd_top`` would need more than 500 GB by the same measure, against the
-24 GB of the build machines. The timing of the whole block is the synthesis
+``ckd_top`` is not placed and routed. The detailed routing of ckd_cmd took
+15.2 GB for 35,849 cells, so the 1,549,393 cells and macros of ``ckd_top``
+would need more than 600 GB by the same measure, against the 24 GB of the
+build machines. The timing of the whole block is the synthesis
 figure above.
 
 Layout results
