@@ -61,15 +61,10 @@ module fv_gather
       .idle_o         (idle)
   );
 
-  // start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-    if (first_q) begin
-      start_in_reset : assume (!rst_ni);
-    end
-  end
+  fv_start_in_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   fv_gather_lemma u_lemma (
       .clk_i         (clk_i),
