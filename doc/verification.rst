@@ -147,8 +147,9 @@ Each bench builds under Verilator with assertions on and prints one result
 line per seed. The benches of ckd_dma, ckd_dmrs, ckd_ls, ckd_fint, ckd_tint,
 ckd_cov, ckd_wgt, ckd_eq, ckd_tdec, ckd_llr and the leaf library start from
 random initial state (``+verilator+rand+reset+2``). The ckd_cmd, decode and
-regs benches start from zero. Every bench of a unit drives random valid and
-ready on its streams and flushes and resets the unit in mid-traffic. Each
+regs benches start from zero. The benches of ckd_cmd, ckd_dma and the
+datapath units drive random valid and ready on their streams and flush and
+reset the unit in mid-traffic. Each
 bench that serves lanes runs jobs with fewer antennas and layers than the
 maximum, so the lane assertions of `Low-power rules`_ are exercised, and the
 ``idle_holds_no_work`` assertion of every unit that has one is on. The checks
@@ -539,103 +540,77 @@ Unit bench checks
 ``make unit-test`` runs every folder of ``dv/unit``, each with
 ``make -C dv/unit/<bench> test``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 16 72
-
-   * - Bench
-     - Seeds
-     - Checks beyond the common ones
-   * - ``lib``
-     - 20261220
-     - The cases of the leaf library chapter. The CORDIC case requires
-       ``busy_o`` to equal the inputs in flight. The reciprocal case runs
-       every input from 2^15 to 2^16 − 1 against ``leaf_ref``, which is itself
-       checked exact at 2^15 and within 4.5 LSB of 2^31/x.
-   * - ``cmd``
-     - 1 to 4
-     - Aborts of a running job one cycle before, in and after its commit
-       cycle, and in the same cycle as a read error. An abort of a job whose
-       own descriptor fetch is in flight sets no status bit, is recorded
-       ABORTED ahead of its validation error and never reaches the datapath.
-       A descriptor fetch error is placed on each of the eight beats in the
-       cycle in which ckd_dma takes a waiting fetch. Every gate but that of
-       ckd_cmd must close within 64 cycles of idle, and the clock enables of
-       ckd_wgt, ckd_tint and ckd_cov must be low from four cycles after the
-       last solve once those units report idle.
-   * - ``decode``
-     - 1
-     - 4,000 vectors on the shipped configuration and 4,000 on a build with
-       MaxPrbs 100, whose vectors break the MaxPrbs rule with PRB ranges inside
-       the carrier. They must include segment ties, double symbol too
-       (DR-13).
-   * - ``regs``
-     - none
-     - Every macro of ``sw/ckd_regs.h`` against ``ckd_pkg``.
-   * - ``dma``
-     - 1 to 3
-     - Packed grid rows at every antenna offset modulo 32 (DR-9). A monitor
-       fails if the gather or ckd_dma reports idle while a beat is in a lane
-       buffer or head, or while REs of an accepted command are owed. In
-       "held beat taken" one command of 2 to 8 PRBs runs under a stalled
-       consumer, so beats wait behind the lane heads for 20 to 60 cycles after
-       every burst has returned before they are taken. "Held beat aborted"
-       does the same and then aborts, which must drop the beats and end the
-       drain, and a clean job follows.
-   * - ``dmrs``
-     - 1, 7
-     - Pilots against py3gpp at the largest CRB (DR-8). In
-       ``dr10_largest_270prb`` and ``dr10_full_last_beat_240prb`` every fill
-       beat of a symbol is taken one cycle after the one before it, and every
-       value reaches its pilot (DR-10). The committed jump table must equal
-       the generator's output.
-   * - ``ls``, ``cov``, ``eq``
-     - 1 to 3; 1 to 4; 1 to 3
-     - Every output against the fixed-point model, 24, 24 and 8 jobs per
-       seed. The ckd_cov bench also runs a one-PRB build on seeds 1 and 2.
-   * - ``fint``
-     - 1 to 3
-     - Every output against the fixed-point model, 16 jobs per seed. A
-       full-rate four-position job must end its last estimate within 48
-       cycles of an ideal unit. Job 10 of each seed is flushed while the slope
-       CORDIC is busy. The unit must not be idle while the CORDIC is busy and
-       must be idle within 8 cycles after each job.
-   * - ``tint``
-     - 1 to 4
-     - Every output against the fixed-point model, 24 jobs per seed. In half
-       of the flushed aborts the flush waits up to 40 cycles for the CFO
-       CORDIC to hold samples and then 0 to 3 more cycles.
-   * - ``wgt``
-     - 1 to 5
-     - Bit-exact against the fixed-point solve and within 2^-10 + 2^10 /
-       λmin(An) of a double-precision solve, 8 jobs per run. The first job of
-       seeds 1 to 3 has four layers and starts from random state, seed 4
-       starts a one-layer job from all ones and seed 5 a one-layer job from
-       random state. The first job of each run goes at full rate and fails if
-       two PRB transfers are more than 32 cycles apart (DR-14). Job 6 has one
-       PRB and one segment, so its tag waits alone for its responses. Job 7 is
-       a DFT-s-OFDM job over 16 PRBs whose segment mean uses the reciprocal of
-       exactly 1.0, so a reciprocal that is not exact at 2^15 fails it
-       (segment inverse bias 52728 instead of 52725). In "switch in mid-solve"
-       the 4x4 job before the third job (a one-layer DFT-s-OFDM job) runs
-       again and is flushed 0 to 31 cycles after its first PRB of weights. The
-       flush cycle already carries the new job, so no idle cycle with the old
-       layer enables lies between. ``pair_operand_held`` checks the operands
-       of the dropped layers, and the new job's weights must be bit-exact with
-       ``wgt_ref.py``.
-   * - ``llr``
-     - 1 to 3
-     - Every LLR byte against its own reference of the LLR section of the
-       numerics chapter, 12 jobs per seed. The generator fails unless the
-       checked REs include a zero gain, a gain below 2^11, the largest SINR
-       and a gain mantissa that rounds to 4096. The stimulus holds a job
-       without data symbols, the most negative timing slope, and transfers
-       without data inside a symbol.
-   * - ``tdec``
-     - 1, 2
-     - All 53 sizes N = 2^a·3^b·5^c up to 273, bit for bit against the
-       fixed-point model and below −55 dB of error against ``numpy.fft``
-       (DR-15).
+==========  ============  ======================================================================
+Bench       Seeds         Checks beyond the common ones
+==========  ============  ======================================================================
+``lib``     20261220      The cases of the leaf library chapter. The CORDIC case requires
+                          ``busy_o`` to equal the inputs in flight. The reciprocal case runs
+                          every input from 2^15 to 2^16 − 1 against ``leaf_ref``, which is
+                          itself checked exact at 2^15 and within 4.5 LSB of 2^31/x.
+``cmd``     1 to 4        Aborts of a running job one cycle before, in and after its commit
+                          cycle, and in the same cycle as a read error. An abort of a job whose
+                          own descriptor fetch is in flight sets no status bit, is recorded
+                          ABORTED ahead of its validation error and never reaches the datapath.
+                          A descriptor fetch error is placed on each of the eight beats in the
+                          cycle in which ckd_dma takes a waiting fetch. Every gate but that of
+                          ckd_cmd must close within 64 cycles of idle, and the clock enables of
+                          ckd_wgt, ckd_tint and ckd_cov must be low from four cycles after the
+                          last solve once those units report idle.
+``decode``  1             4,000 vectors on the shipped configuration and 4,000 on a build with
+                          MaxPrbs 100, whose vectors break the MaxPrbs rule with PRB ranges
+                          inside the carrier. They must include segment ties, double symbol too
+                          (DR-13).
+``regs``    none          Every macro of ``sw/ckd_regs.h`` against ``ckd_pkg``.
+``dma``     1 to 3        Packed grid rows at every antenna offset modulo 32 (DR-9). A monitor
+                          fails if the gather or ckd_dma reports idle while a beat is in a lane
+                          buffer or head, or while REs of an accepted command are owed. In "held
+                          beat taken" one command of 2 to 8 PRBs runs under a stalled consumer,
+                          so beats wait behind the lane heads for 20 to 60 cycles after every
+                          burst has returned before they are taken. "Held beat aborted" does the
+                          same and then aborts, which must drop the beats and end the drain, and
+                          a clean job follows.
+``dmrs``    1, 7          Pilots against py3gpp at the largest CRB (DR-8). In
+                          ``dr10_largest_270prb`` and ``dr10_full_last_beat_240prb`` every fill
+                          beat of a symbol is taken one cycle after the one before it, and every
+                          value reaches its pilot (DR-10). The committed jump table must equal
+                          the generator's output.
+``ls``      1 to 3        Every output against the fixed-point model, 24 jobs per seed.
+``cov``     1 to 4        Every output against the fixed-point model, 24 jobs per seed, and a
+                          one-PRB build on seeds 1 and 2.
+``eq``      1 to 3        Every output against the fixed-point model, 8 jobs per seed.
+``fint``    1 to 3        Every output against the fixed-point model, 16 jobs per seed. A
+                          full-rate four-position job must end its last estimate within 48 cycles of
+                          an ideal unit. Job 10 of each seed is flushed while the slope CORDIC
+                          is busy. The unit must not be idle while the CORDIC is busy and must
+                          be idle within 8 cycles after each job.
+``tint``    1 to 4        Every output against the fixed-point model, 24 jobs per seed. In half
+                          of the flushed aborts the flush waits up to 40 cycles for the CFO
+                          CORDIC to hold samples and then 0 to 3 more cycles.
+``wgt``     1 to 5        Bit-exact against the fixed-point solve and within 2^-10 + 2^10 /
+                          λmin(An) of a double-precision solve, 8 jobs per run. The first job of
+                          seeds 1 to 3 has four layers and starts from random state, seed 4
+                          starts a one-layer job from all ones and seed 5 a one-layer job from
+                          random state. The first job of each run goes at full rate and fails if
+                          two PRB transfers are more than 32 cycles apart (DR-14). Job 6 has one
+                          PRB and one segment, so its tag waits alone for its responses. Job 7
+                          is a DFT-s-OFDM job over 16 PRBs whose segment mean uses the
+                          reciprocal of exactly 1.0, so a reciprocal that is not exact at 2^15
+                          fails it (segment inverse bias 52728 instead of 52725). In "switch in
+                          mid-solve" the 4x4 job before the third job (a one-layer DFT-s-OFDM
+                          job) runs again and is flushed 0 to 31 cycles after its first PRB of
+                          weights. The flush cycle already carries the new job, so no idle cycle
+                          with the old layer enables lies between. ``pair_operand_held`` checks
+                          the operands of the dropped layers, and the new job's weights must be
+                          bit-exact with ``wgt_ref.py``.
+``llr``     1 to 3        Every LLR byte against its own reference of the LLR section of the
+                          numerics chapter, 12 jobs per seed. The generator fails unless the
+                          checked REs include a zero gain, a gain below 2^11, the largest SINR
+                          and a gain mantissa that rounds to 4096. The stimulus holds a job
+                          without data symbols, the most negative timing slope, and transfers
+                          without data inside a symbol.
+``tdec``    1, 2          All 53 sizes N = 2^a·3^b·5^c up to 273, bit for bit against the
+                          fixed-point model and below −55 dB of error against ``numpy.fft`` (DR-15).
+==========  ============  ======================================================================
 
 Low-power rules
 ---------------
@@ -813,7 +788,6 @@ outstanding and no 4 KB crossing. On ckd_dma_write (MaxWrites 2, one layer,
 flagged, at most MaxWrites outstanding, no 4 KB crossing, W never ahead of AW,
 and each LLR beat address written at most once per job (`Write-once
 proof`_). The other proofs are described in the sections named in the table.
-Times include the model build.
 
 .. table:: Proofs, engines and results
 
@@ -1125,26 +1099,23 @@ tasks of ``EST_TASKS`` (est_chain and est_order) and ``EST_COVERS`` (the four
 witness covers), each assuming what gate_inv proves.
 
 The argument follows the last entry of the second estimation pass from
-ckd_cmd_seq to the channel output of ckd_fint. Once est_done_q is set,
-ckd_fint has handed on the estimate marked last_of_est
-(``est_done_after_end``), so by ``fint_end_follows`` it has taken the last LS
-estimate (``end_ls_to_fint``), and by ``ls_end_follows`` ckd_ls has taken the
-last grid entry (``end_gather_to_ls``). ckd_cmd_seq offers no estimation
-command after the last one (``end_command_last``, ``no_command_after_end``),
-so ckd_dma_gather takes none late (``no_gather_after_end``) and by
-``gather_est_ends`` offers no further grid entry. ckd_ls therefore takes none
-late (``no_grid_after_end``) and by ``ls_est_ends`` offers no further LS
-estimate. est_chain also proves that the decoder answers once per load, that
-the solves end after estimation, and that ckd_fint takes no pilot after the
-last one.
+ckd_cmd_seq to the channel output of ckd_fint. Once est_done_q is set, ckd_fint
+has handed on the estimate marked last_of_est (``est_done_after_end``), so by
+``fint_end_follows`` and ``ls_end_follows`` ckd_fint has taken the last LS
+estimate (``end_ls_to_fint``) and ckd_ls the last grid entry
+(``end_gather_to_ls``). ckd_cmd_seq offers no estimation command after the last
+one (``end_command_last``, ``no_command_after_end``), so by
+``no_gather_after_end``, ``gather_est_ends``, ``no_grid_after_end`` and
+``ls_est_ends`` neither ckd_dma_gather nor ckd_ls offers a further entry.
+est_chain also proves that the decoder answers once per load, that the solves
+end after estimation, and that ckd_fint takes no pilot after the last one.
 
 Assuming the lemmas at the top is sound. Each lemma holds on its unit for
 every input sequence, and in ckd_top the unit sees one such sequence at the
 edges of its gated clock. An input handshake seen while the consumer is not
 clocked fails a gate assertion that gate_inv proves (gather) or that the same
-task asserts (grid_est, ls). Up to the first failing cycle every ghost flag at
-the top equals its flag in the unit proof, so a failing trace satisfies every
-assumption up to that cycle and would be found. A cover task turns the gate
+task asserts (grid_est, ls), and up to the first failing cycle every ghost
+flag at the top equals its flag in the unit proof. A cover task turns the gate
 assertions into one witness assertion that fails exactly at a handshake of its
 stream, so abc bmc3 returns the first trace to it. The pilot stream needs a
 fact that no lemma states (ckd_dmrs has no pilot left when ckd_dma_gather has
@@ -1266,37 +1237,33 @@ The proofs cover reduced configurations, and ``dmrs_jump`` start offsets below
 64. The concurrent assertions below run in the shipped configuration and on
 every jump the tests make.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 86
-
-   * - Proof
-     - Assertions in the RTL
-   * - ``dmrs_jump``
-     - ``jump_x1_serial`` and ``jump_x2_serial`` against a serial stepper from
-       the same start, ``jump_done_in_time`` (done 16 cycles after the start
-       unless a flush intervenes) and ``stage_tables_double``, in
-       ckd_dmrs_jump
-   * - ``dma``
-     - in ckd_dma_read and ckd_dma_write: ``every_burst_one_response``,
-       ``stray_flagged``, ``idle_means_quiet``, ``responses_taken``,
-       ``ar_no_4k_crossing`` and ``aw_no_4k_crossing``; in ckd_dma_read also
-       ``ar_client_id``, ``descriptor_one_at_a_time``, ``reads_within_limit``,
-       the ``*_beat_delivered`` properties, ``beats_apart`` and
-       ``data_error_reported``; in ckd_dma_write also ``writes_within_limit``,
-       ``w_behind_aw``, ``stream_address_in_order``, ``llr_bursts_ascend``,
-       ``fetch_within_burst``, ``read_behind_issue``, ``cursor_past_issued``,
-       ``padding_after_last`` and ``pending_below_cursor``
-   * - ``cmd``
-     - ``record_of_head``, ``record_at_producer``, ``no_record_after_fatal``,
-       ``fatal_stops_fetch`` and ``no_command_for_aborted_head`` in ckd_cmd,
-       ``queue_in_ring_order`` and ``occupancy_bounded`` in ckd_cmd_ring,
-       ``ok_record_after_report`` in ckd_cmd_seq
-   * - unit lemmas
-     - the lemmas of `Unit lemmas`_ at the end of ckd_ls, ckd_fint, ckd_dmrs
-       and ckd_dma_gather
-   * - ``top`` gate
-     - the 22 assertions at the end of ``ckd_top``
+=============  ===================================================================
+Proof          Assertions in the RTL
+=============  ===================================================================
+``dmrs_jump``  ``jump_x1_serial`` and ``jump_x2_serial`` against a serial stepper
+               from the same start, ``jump_done_in_time`` (done 16 cycles after the
+               start unless a flush intervenes) and ``stage_tables_double``, in
+               ckd_dmrs_jump
+``dma``        in ckd_dma_read and ckd_dma_write: ``every_burst_one_response``,
+               ``stray_flagged``, ``idle_means_quiet``, ``responses_taken``,
+               ``ar_no_4k_crossing`` and ``aw_no_4k_crossing``; in ckd_dma_read
+               also ``ar_client_id``, ``descriptor_one_at_a_time``,
+               ``reads_within_limit``, the ``*_beat_delivered`` properties,
+               ``beats_apart`` and ``data_error_reported``; in ckd_dma_write also
+               ``writes_within_limit``, ``w_behind_aw``,
+               ``stream_address_in_order``, ``llr_bursts_ascend``,
+               ``fetch_within_burst``, ``read_behind_issue``,
+               ``cursor_past_issued``, ``padding_after_last`` and
+               ``pending_below_cursor``
+``cmd``        ``record_of_head``, ``record_at_producer``,
+               ``no_record_after_fatal``, ``fatal_stops_fetch`` and
+               ``no_command_for_aborted_head`` in ckd_cmd, ``queue_in_ring_order``
+               and ``occupancy_bounded`` in ckd_cmd_ring,
+               ``ok_record_after_report`` in ckd_cmd_seq
+unit lemmas    the lemmas of `Unit lemmas`_ at the end of ckd_ls, ckd_fint,
+               ckd_dmrs and ckd_dma_gather
+``top`` gate   the 22 assertions at the end of ``ckd_top``
+=============  ===================================================================
 
 ``stream_address_in_order`` states the write-once property for every beat:
 each burst of a stream starts at the stream's base plus the beats that the
