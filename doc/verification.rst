@@ -98,7 +98,8 @@ lands. A test fails on any of these:
 * a burst that crosses 4 KB, is not INCR or has a partial beat size
 * a VALID dropped or a payload changed before its READY, or a VALID during
   reset
-* more reads or writes outstanding than the interface chapter allows
+* more reads or writes outstanding than the interface chapter (AXI4 manager)
+  allows
 * any grid read of a job that must not touch memory
 * read data that waits more than 64 cycles for RREADY (DR-10)
 * a grid read beat outside every grid window of the case
@@ -615,37 +616,33 @@ Bench       Seeds         Checks beyond the common ones
 Low-power rules
 ---------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 50 24
+The rules are those of the requirements (unused lanes hold their multiplier
+operands, SRAM banks are selected only on access, unallocated PRBs cost no
+cycles), the gating and light-load targets of use case 3, and the idle rule of
+the architecture chapter.
 
-   * - Rule
-     - Checks
-     - Where
-   * - Unused antenna and layer lanes hold their multiplier operands
-     - the lane assertions below; the narrow jobs of ``antennas_1_2_4``,
-       ``lanes_2x2``, ``three_layers`` and ``lanes_4x4_then_2x1`` against the
-       model (DR-6)
-     - unit benches, ``make tb-test``, ``make tb-init``
-   * - SRAM banks are selected only on access
-     - the select assertions of the RAM wrappers; ``prb_position``: no macro
-       selected while idle, and the same selects per job at every position
-     - ``make unit-test``, ``make tb-test``
-   * - Unallocated PRBs cost no cycles
-     - ``prb_position``; the grid windows of every model case
-     - ``make tb-test``
-   * - Gating within 64 cycles, light load under 15 %
-     - ``gates_idle``, ``light_load``, and the assertions in ``ckd_top`` that
-       no valid reaches a gated unit (DR-1)
-     - ``make tb-test``
-   * - A unit reports idle only with no work in hand
-     - ``idle_holds_no_work`` at the end of ckd_dma, ckd_dma_gather,
-       ckd_dmrs, ckd_ls, ckd_fint, ckd_tint, ckd_cov, ckd_wgt, ckd_eq,
-       ckd_tdec and ckd_llr, against the rule of the architecture chapter
-       (Clock gating and power); ``cordic_counted`` and ``cordic_in_step`` in
-       ckd_tint_cfo; the lane monitors of the dma bench and the held-beat
-       tests
-     - unit benches, ``make tb-test``, ``make tb-init``
+======================  ====================================================  ======================
+Rule                    Checks                                                Where
+======================  ====================================================  ======================
+Lanes hold operands     the lane assertions below; the narrow jobs of         unit benches,
+                        ``antennas_1_2_4``, ``lanes_2x2``, ``three_layers``   ``tb-test``,
+                        and ``lanes_4x4_then_2x1`` against the model (DR-6)   ``tb-init``
+SRAM select on access   the select assertions of the RAM wrappers;            ``unit-test``,
+                        ``prb_position``: no macro selected while idle, and   ``tb-test``
+                        the same selects per job at every position
+No unallocated PRBs     ``prb_position``; the grid windows of every model     ``tb-test``
+                        case
+Gating, light load      ``gates_idle`` (64 cycles), ``light_load`` (15 %),    ``tb-test``
+                        and the assertions in ``ckd_top`` that no valid
+                        reaches a gated unit (DR-1)
+Idle means no work      ``idle_holds_no_work`` at the end of ckd_dma,         unit benches,
+                        ckd_dma_gather, ckd_dmrs, ckd_ls, ckd_fint,           ``tb-test``,
+                        ckd_tint, ckd_cov, ckd_wgt, ckd_eq, ckd_tdec and      ``tb-init``
+                        ckd_llr, against the rule of the architecture
+                        chapter (Clock gating and power); ``cordic_counted``
+                        and ``cordic_in_step`` in ckd_tint_cfo; the lane
+                        monitors of the dma bench and the held-beat tests
+======================  ====================================================  ======================
 
 The lane assertions compare each operand register with its value one cycle
 before, in every cycle after one in which its lane was disabled. Where one
@@ -735,24 +732,18 @@ SINR in the record of each layer must be within 0.5 dB of the float model's.
 The checker fails when no layer of a four-layer job is below 1 %, and the
 testbench's own checks against the fixed-point model apply as well.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 48 28
-
-   * - Target
-     - SNR points
-     - Size
-   * - ``make accuracy-test``
-     - 0, 10, 20 and 30 dB for ``two_layers`` and ``four_layers``, 10, 20 and
-       30 dB for ``four_layers_qpsk``, 20 and 30 dB for ``four_layers_16qam``
-     - 24 PRBs, one channel draw, 13 cases
-   * - ``make accuracy``
-     - 0 to 30 dB in steps of 2 dB, all four definitions
-     - 96 PRBs, three channel draws, 192 cases
-   * - ``make llr-ratio``
-     - 0, 10 and 20 dB, the two-layer channel with QPSK, 16QAM, 64QAM and
-       256QAM
-     - 24 PRBs, one channel draw
+==================  ==================================================  ======================
+Target              SNR points                                          Size
+==================  ==================================================  ======================
+``accuracy-test``   0, 10, 20 and 30 dB for ``two_layers`` and          24 PRBs, one channel
+                    ``four_layers``, 10, 20 and 30 dB for               draw, 13 cases
+                    ``four_layers_qpsk``, 20 and 30 dB for
+                    ``four_layers_16qam``
+``accuracy``        0 to 30 dB in steps of 2 dB, all four definitions   96 PRBs, three channel
+                                                                        draws, 192 cases
+``llr-ratio``       0, 10 and 20 dB, the two-layer channel with QPSK,   24 PRBs, one channel
+                    16QAM, 64QAM and 256QAM                             draw
+==================  ==================================================  ======================
 
 The LLR magnitude ratio is the sum of the RTL's LLR magnitudes over that of
 the float model, over both layers and the bits whose float LLR lies inside
@@ -1426,63 +1417,41 @@ this chapter refer to it.
 Results
 -------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 42 26 32
+.. table:: Measured results (make targets)
 
-   * - Figure
-     - Value
-     - Measured by
-   * - Use case 1 job, descriptor fetch to record (limit 90,000 cycles)
-     - 78,959 cycles
-     - ``make tb-test``, ``case_full_band_uc1``
-   * - Use case 3 enabled unit-cycles against use case 1 (limit 15 %)
-     - 8.1 %
-     - ``make tb-test``, ``light_load``
-   * - 24-PRB job at PRB 0, 124 and 249 (margin 64 cycles)
-     - 5,830, 5,827 and 5,815 cycles, unit counters within 15 cycles
-     - ``make tb-test``, ``prb_position``
-   * - Use case 5, the job after an abort with bursts in flight against its
-       solo run
-     - identical LLR image and record, no write outside the LLR regions and
-       the completion ring, 5 abort points for each of 4 seeds
-     - ``make tb-test``, ``abort_in_flight``
-   * - LLRs and records of every model case against the fixed-point model
-     - within 1 LSB on all 38 cases
-     - ``make tb-test``
-   * - A read beat held in a gather lane after the last grid burst of a job
-     - 710 and 736 cycles after the last estimation burst, 1,422 and 1,167
-       after the last detection burst
-     - ``make tb-test``, ``held_beat_job_end``
-   * - Every model case under two seeds of random initial values
-     - identical records and memory images
-     - ``make tb-init``
-   * - Model tests
-     - 254 tests pass
-     - ``make model-test``
-   * - Fixed-point model SINR against the float model (limit 0.5 dB)
-     - 0.06 dB worst
-     - ``make model-test``
-   * - RTL SINR report against the float model (limit 0.5 dB)
-     - 0.13 dB worst of 44 layers
-     - ``make accuracy-test``
-   * - RTL SINR report against the float model (limit 0.5 dB)
-     - 0.10 dB worst of 672 layers
-     - ``make accuracy``
-   * - RTL LLR sign agreement where the float raw BER is below 1 % (limit
-       99.5 %)
-     - 99.95 % lowest of 21 layers, 16 in four-layer jobs
-     - ``make accuracy-test``
-   * - RTL LLR sign agreement where the float raw BER is below 1 % (limit
-       99.5 %)
-     - 99.91 % lowest of 237 layers, 177 in four-layer jobs
-     - ``make accuracy``
-   * - ckd_wgt solve interval (limit 32 cycles)
-     - 32 cycles in all five runs
-     - ``make unit-test``, ``dv/unit/wgt``
-   * - ckd_tdec sizes, bit-exact and below −55 dB
-     - 53 of 53
-     - ``make unit-test``, ``dv/unit/tdec``
+   ==============================  ==============================================  ======================
+   Figure and limit                Value                                           Measured by
+   ==============================  ==============================================  ======================
+   Use case 1 job, 90,000 cycles   78,959 cycles from descriptor fetch to record   ``tb-test``,
+                                                                                   ``case_full_band_uc1``
+   Use case 3 unit-cycles, 15 %    8.1 % of use case 1                             ``tb-test``,
+                                                                                   ``light_load``
+   24-PRB job at PRB 0, 124, 249   5,830, 5,827 and 5,815 cycles, unit counters    ``tb-test``,
+                                   within 15 cycles (margin 64)                    ``prb_position``
+   Use case 5, job after abort     identical LLR image and record to its solo      ``tb-test``,
+                                   run, no write outside the LLR regions and the   ``abort_in_flight``
+                                   completion ring, 5 abort points for each of 4
+                                   seeds
+   Model cases, 1 LSB              all 38 cases within 1 LSB of the fixed-point    ``tb-test``
+                                   model
+   Held read beat                  710 and 736 cycles after the last estimation    ``tb-test``,
+                                   burst, 1,422 and 1,167 after the last           ``held_beat_job_end``
+                                   detection burst
+   Random initial values           identical records and memory images for every   ``tb-init``
+                                   model case under two seeds
+   Model tests                     254 tests pass                                  ``model-test``
+   Model SINR, 0.5 dB              fixed-point against float, 0.06 dB worst        ``model-test``
+   RTL SINR, 0.5 dB                0.13 dB worst of 44 layers                      ``accuracy-test``
+   RTL SINR, 0.5 dB                0.10 dB worst of 672 layers                     ``accuracy``
+   LLR signs, 99.5 %               99.95 % lowest of 21 layers where the float     ``accuracy-test``
+                                   raw BER is below 1 %, 16 in four-layer jobs
+   LLR signs, 99.5 %               99.91 % lowest of 237 layers where the float    ``accuracy``
+                                   raw BER is below 1 %, 177 in four-layer jobs
+   ckd_wgt interval, 32 cycles     32 cycles in all five runs                      ``unit-test``,
+                                                                                   ``dv/unit/wgt``
+   ckd_tdec sizes                  53 of 53 bit-exact and below −55 dB             ``unit-test``,
+                                                                                   ``dv/unit/tdec``
+   ==============================  ==============================================  ======================
 
 Not run
 -------
