@@ -43,8 +43,8 @@ Plan
 ``tb-init``, ``accuracy-test``, ``coverage``, ``formal-ci``, ``formal-sim``
 and ``mutants``. The full accuracy sweep, the LLR magnitude table, toggle
 coverage, the proofs outside ``formal-ci`` and ``gate-sim`` run only when
-named. Assertions are on in every simulation. A test that crashes, times out,
-prints no result line or has no case folder to read fails.
+named. Assertions are on in every simulation. A test fails when it crashes, times
+out or prints no result line, and a missing case folder fails the run.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -62,7 +62,7 @@ equal 2^−k for k = 0 to 23, and ``test_recip_error_bound`` holds every output
 to 2^31/x within −4.5 and +1.5 LSB and a relative error below 7.1e-5.
 
 ``test_fixed_against_float`` holds the fixed-point model to the float model
-on every SNR point of the accuracy channels with the limits of use case 2:
+on every SNR point of the four accuracy definitions with the limits of use case 2:
 SINR within 0.5 dB, and LLR signs in agreement on at least 99.5 % of the bits
 of every layer whose raw bit error rate in the float model is below 1 %.
 ``test_four_layer_points_below_the_ber_limit`` fails when a four-layer
