@@ -147,14 +147,14 @@ Unit benches
 Each bench builds under Verilator with assertions on and prints one result
 line per seed. The benches of ckd_dma, ckd_dmrs, ckd_ls, ckd_fint, ckd_tint,
 ckd_cov, ckd_wgt, ckd_eq, ckd_tdec, ckd_llr and the leaf library start from
-random initial state (``+verilator+rand+reset+2``). The ckd_cmd, decode and
-regs benches start from zero. The benches of ckd_cmd, ckd_dma and the
-datapath units drive random valid and ready on their streams and flush and
-reset the unit in mid-traffic. Each
-bench that serves lanes runs jobs with fewer antennas and layers than the
-maximum, so the lane assertions of `Low-power rules`_ are exercised, and the
-``idle_holds_no_work`` assertion of every unit that has one is on. The checks
-of each bench are listed under `Unit bench checks`_.
+random initial state (``+verilator+rand+reset+2``), and the ckd_cmd, decode
+and regs benches from zero. The benches of ckd_cmd, ckd_dma and the datapath
+units drive random valid and ready on their streams and flush and reset the
+unit in mid-traffic. Each bench that serves lanes runs jobs with fewer
+antennas and layers than the maximum, so the lane assertions of `Low-power
+rules`_ are exercised, and the ``idle_holds_no_work`` assertion of every unit
+that has one is on. The checks of each bench are listed under `Unit bench
+checks`_.
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -301,7 +301,7 @@ Under Verilator a unit netlist replaces its RTL file, with dummy parameters
 that take the overrides of the ckd_top instance, and a ckd_top netlist is
 renamed and wrapped by ``dv/gate/ckd_top_netlist_wrap.sv``. The cells stay
 modules of their own and the C++ is built at -O0, because four unit netlists
-with the cells inlined took Verilator past its 4.5 GB limit. For Icarus,
+with the cells inlined took Verilator past 4.5 GB. For Icarus,
 yosys (read_slang) writes the RTL part as plain Verilog (``make gate-rtl``),
 one file per unit with every memory mapped to registers and logic, and the
 target fails if any initial value remains. Each run makes two checks:
@@ -704,8 +704,9 @@ Accuracy
 --------
 
 The channels of ``dv/tests/cases/accuracy`` run at the top level as model
-cases. All are on four antennas with a four-tap delay line over 160 ns,
-timing offsets up to 500 ns and frequency offsets up to 400 Hz per layer.
+cases. The four definitions of the RTL sweeps are on four antennas with a
+four-tap delay line over 160 ns, timing offsets up to 500 ns and frequency
+offsets up to 400 Hz per layer.
 
 ===========================================  ==================================
 Definition                                   Layers
@@ -718,9 +719,8 @@ Definition                                   Layers
                                              tests only
 ===========================================  ==================================
 
-The four 64QAM layers keep a raw bit error rate of 1 % to 3 % in the float
-model even at 30 dB, so the four-layer bits under the sign limit come mostly
-from the QPSK and 16QAM definitions.
+The QPSK and 16QAM definitions put four-layer bits under the sign limit,
+which ``test_four_layer_points_below_the_ber_limit`` requires of each.
 
 ``dv/model/gen_accuracy.py`` writes each SNR point as a case and adds the
 float model's LLRs, SINR report and sent bits. The testbench runs the case
@@ -1038,9 +1038,11 @@ Unit lemmas
 The proofs ``ls``, ``fint``, ``dmrs_gate`` and ``dma_grid`` prove gate lemmas
 on the units that produce the estimation streams, each unit alone, with every
 input free in every cycle, the job included, starting in reset
-(``fv_start_in_reset.sv``). Each lemma is one checker module, asserted where it
-is proven and assumed where it is used (``fv_claim.sv``), and
-``fv_gate_lemmas.sv`` binds the same modules into ckd_top as assumptions, so
+(``fv_start_in_reset.sv``). A lemma is one checker module with a parameter Assume,
+and in the ``ls``, ``fint`` and ``dmrs_gate`` lemmas each property is an
+``fv_claim.sv`` instance, asserted where it is proven and assumed where it is
+used. The unit proof instantiates the checker with assertions, and
+``fv_gate_lemmas.sv`` binds the same module into ckd_top with assumptions, so
 the top level assumes exactly the proven properties. Ghost flags, cleared by
 reset and by the unit's flush, record the last entry of the second estimation
 pass taken in and handed on, and any estimation input taken after it. The same
