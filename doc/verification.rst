@@ -1398,15 +1398,15 @@ Netlist runs
      - Model case ``one_prb``
    * - ``glue-cmd-dma-dmrs-tint-llr``
      - PASS in 3 min 0 s at 4.2 GB
-     - not run
+     - no result
    * - ``cmd``
      - PASS
      - no result, stopped after 42 minutes of simulation
    * - ``top``
-     - not run, because ckd_top has no netlist of the present RTL
+     - not run, because ckd_top was not synthesized
      - not run
    * - ``wgt``, ``fint``, ``tdec``, ``eq``, ``ls``, ``cov``
-     - not run, because these units have no netlist
+     - not run, because these units were not synthesized
      - not run
 
 Design review
@@ -1463,8 +1463,8 @@ Not run
   present RTL.
 * The gate proof leaves five of 22 assertions unproven, cover_slope has no
   trace, cover_chan and est_lemmas have not been run in their present form,
-  and the completion bound and the light job limit are undecided (see `Proof
-  results`_). The top-level tasks outside ``formal-ci`` are not part of
+  the completion bound has not been run on the present model, and the light
+  job limit is undecided (see `Proof results`_). The top-level tasks outside ``formal-ci`` are not part of
   ``make test`` because of their run time.
 * The ``phase`` task has not been run on the present harness, and the
   ``cover``, ``reduced`` and ``pdr`` tasks of ``completion.sby`` are run by
