@@ -1186,11 +1186,11 @@ completion model that have neither a reset nor an initial value. The model
 keeps only the cone of the completion property, with its memories mapped to
 flip-flops, so the list holds every such bit that can steer a job. Of its
 10,289 bits, the harness's descriptor register and clock-gate latches take
-1,701, which leaves 8,588 bits of the RTL. In every group below the value is
-overwritten before it is read, or is read only with a valid flag, pointer or
-count that the reset clears, so it cannot reach a valid, a record field or an
-AXI output. The largest groups are the job queue RAM of ckd_cmd_ring (3,502 bits) and
-the residual delay RAM of ckd_fint_resid (2,228 bits). The top-level proofs
+1,701, which leaves 8,588 bits of the RTL. The largest groups are the job
+queue RAM of ckd_cmd_ring (3,502 bits) and the residual delay RAM of
+ckd_fint_resid (2,228 bits). In every group the value is overwritten before it
+is read, or is read only with a valid flag, pointer or count that the reset
+clears, so it cannot reach a valid, a record field or an AXI output. The top-level proofs
 start from free values in all of them. The cut datapaths hold further
 flip-flops without reset that the list does not show.
 
@@ -1324,16 +1324,13 @@ column of the table gives the full reason.
 The first draw took two rows from each of twelve groups (ckd_cmd split into
 its sequencing and its decode) and a third from the six groups with the most
 candidates, alternately control and datapath, 15 of each. Each command
-reproduces its rows on the RTL and table of its time, and rows m07, m11, m19,
-m27, m28 and m35 left the table because their lines were removed. m50 and m60
-to m64 each drop the enable of one operand register of an unused lane
-(operator ``enable-drop`` in m50, ``drop-enable`` in m60 to m64), m55 to m57
-turn a lane enable ``&&`` into ``||``, and m65 (``eq-le``) enables the macro
-rows above the addressed one in ``ckd_ram_sp``. m66 to m78 are placed by
-hand, and each drops one work term from a unit's ``idle_o`` (operator
-``drop-term``), one each in ckd_dma_gather, ckd_fint_slope, ckd_fint and
-ckd_fint_resid and one per unit from ckd_dma to ckd_llr. Their unit benches
-kill them, mostly through ``idle_holds_no_work``.
+reproduces its rows on the RTL and table of its time. Rows m07, m11, m19, m27,
+m28 and m35 left the table because their lines were removed. The rows from m50
+on are placed by hand. m50 and m60 to m64 each drop the enable of one operand
+register of an unused lane, m55 to m57 turn a lane enable ``&&`` into ``||``,
+m65 enables the macro rows above the addressed one in ``ckd_ram_sp``, and m66
+to m78 each drop one work term from a unit's ``idle_o``, which the unit bench
+catches, mostly through ``idle_holds_no_work``.
 
 Coverage figures
 ----------------
