@@ -879,25 +879,25 @@ with a value that is free in every cycle. Each memory is collected with its
 write ports (``memory_collect``) before the cone is taken, because the cone
 follows wires and would otherwise free its contents.
 
-==========  ==================================================================  ===================
-Model       Cut                                                                 Size
-==========  ==================================================================  ===================
-gate        products and RAM macro reads, except the residual FIFO of           60,992 cells,
-            ckd_fint_resid. Every flop memory is kept, because a free pass tag  8,549 flip-flops
-            from the segment FIFO of ckd_dma_gather could send an estimation
-            beat to ckd_ls after estimation.
-gate_inv,   every product and memory read, except the flop rings of ckd_fifo    40,003 and 40,296
-est         and the pass slots of ckd_wgt_ldl, so the loaded descriptor is      cells, 4,376 and
-            free, DFT-s-OFDM jobs included                                      4,412 flip-flops
-completion  every RAM read and product that does not steer the job. The queue   60,212 cells,
-            RAM, the flop FIFOs, the pivot exponents of ckd_wgt, the residual   12,513 flip-flops
-            FIFO, the pass slots of ckd_wgt_ldl and the four products that
-            find a PRB or a first pilot are kept, because a free value there
-            can stop a job.
-light       the completion cut, with every storage element without reset        about 90,000 AND
-            starting at zero (``setundef -zero -init``); light_placed also      gates
-            fixes the descriptor
-==========  ==================================================================  ===================
+==============  ==================================================================
+Model           Cut
+==============  ==================================================================
+gate            products and RAM macro reads, except the residual FIFO of
+                ckd_fint_resid. Every flop memory is kept, because a free pass tag
+                from the segment FIFO of ckd_dma_gather could send an estimation
+                beat to ckd_ls after estimation.
+gate_inv, est   every product and memory read, except the flop rings of ckd_fifo
+                and the pass slots of ckd_wgt_ldl, so the loaded descriptor is
+                free, DFT-s-OFDM jobs included
+completion      every RAM read and product that does not steer the job. The queue
+                RAM, the flop FIFOs, the pivot exponents of ckd_wgt, the residual
+                FIFO, the pass slots of ckd_wgt_ldl and the four products that
+                find a PRB or a first pilot are kept, because a free value there
+                can stop a job.
+light           the completion cut, with every storage element without reset
+                starting at zero (``setundef -zero -init``); light_placed also
+                fixes the descriptor
+==============  ==================================================================
 
 Completion bound
 ~~~~~~~~~~~~~~~~
@@ -986,10 +986,9 @@ gate_rest assumes what gate_inv proves, which is sound because that proof
 depends on nothing that gate_rest proves. ``make -C dv/formal/top
 formal-gate`` runs the assertions in ``GATE_ASSERTIONS`` (by default the seven
 that gate_inv leaves open) as tasks of their own, ``GATE_JOBS`` at a time,
-and then the bounded task on all of them if any is undecided. Depth 1,000 is
-meant to span a whole one-PRB job, which is a measurement over sampled jobs
-and not a bound, and two-PRB jobs, which the gate harness also allows, take
-longer.
+and then the bounded task on all of them if any is undecided. The bounded task
+checks to depth 1,000 only, which is not a bound on a whole job, and two-PRB
+jobs, which the gate harness also allows, take longer than one-PRB jobs.
 
 =====================================  ===========  ===========================================
 Streams                                Result       Invariants used
