@@ -12,7 +12,8 @@ and compares. Unit benches take their expected values from the model or from a
 small independent Python reference of the numerics chapter, never from the
 design. SymbiYosys proves at reduced sizes the ordering, ownership and
 progress properties that simulation reaches least easily, and a table of
-one-line RTL faults shows that each bench detects a planted bug.
+one-line RTL faults, each applied to a copy and run against its bench,
+measures what the benches detect.
 
 Plan
 ----
