@@ -146,10 +146,9 @@ Unit benches
 ~~~~~~~~~~~~
 
 Each bench builds under Verilator with assertions on and prints one result
-line per seed. The benches of ckd_dma, ckd_dmrs, ckd_ls, ckd_fint, ckd_tint,
-ckd_cov, ckd_wgt, ckd_eq, ckd_tdec, ckd_llr and the leaf library start from
-random initial state (``+verilator+rand+reset+2``), and the ckd_cmd, decode
-and regs benches from zero. The benches of ckd_cmd, ckd_dma and the datapath
+line per seed. Every bench that holds state starts from random initial state
+(``+verilator+rand+reset+2``). The regs bench checks the register header
+against ``ckd_pkg`` and has no state. The benches of ckd_cmd, ckd_dma and the datapath
 units drive random valid and ready on their streams and flush and reset the
 unit in mid-traffic. Each bench that serves lanes runs jobs with fewer
 antennas and layers than the maximum, so the lane assertions of `Low-power

@@ -13,11 +13,11 @@ BINARY := $(BUILD_DIR)/obj/Vtb_ckd_cmd
 .PHONY: test clean
 
 test: $(BINARY)
-	@for seed in $(SEEDS); do $(BINARY) +seed=$$seed || exit 1; done
+	@for seed in $(SEEDS); do $(BINARY) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 || exit 1; done
 
 $(BINARY): $(RTL) $(TB)
 	mkdir -p $(BUILD_DIR)
-	verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	verilator --binary --assert --timing --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 2 \
 	  --top-module tb_ckd_cmd -Mdir $(BUILD_DIR)/obj $(RTL) $(TB)
 
 clean:

@@ -16,8 +16,8 @@ REDUCED_BINARY := $(BUILD_DIR)/obj_reduced/Vtb_ckd_cmd_decode
 .PHONY: test clean
 
 test: $(BINARY) $(VECTORS) $(REDUCED_BINARY) $(REDUCED_VECTORS)
-	$(BINARY) +vectors=$(VECTORS)
-	$(REDUCED_BINARY) +vectors=$(REDUCED_VECTORS)
+	$(BINARY) +vectors=$(VECTORS) +verilator+seed+$(SEED) +verilator+rand+reset+2
+	$(REDUCED_BINARY) +vectors=$(REDUCED_VECTORS) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 $(VECTORS): decode_ref.py
 	mkdir -p $(BUILD_DIR)
@@ -29,12 +29,12 @@ $(REDUCED_VECTORS): decode_ref.py
 
 $(BINARY): $(RTL) $(TB)
 	mkdir -p $(BUILD_DIR)
-	verilator --binary --assert --timing -Wno-fatal -j 2 \
+	verilator --binary --assert --timing --x-assign unique --x-initial unique -Wno-fatal -j 2 \
 	  --top-module tb_ckd_cmd_decode -Mdir $(BUILD_DIR)/obj $(RTL) $(TB)
 
 $(REDUCED_BINARY): $(RTL) $(TB)
 	mkdir -p $(BUILD_DIR)
-	verilator --binary --assert --timing -Wno-fatal -j 2 -GMaxPrbs=$(REDUCED_PRBS) \
+	verilator --binary --assert --timing --x-assign unique --x-initial unique -Wno-fatal -j 2 -GMaxPrbs=$(REDUCED_PRBS) \
 	  --top-module tb_ckd_cmd_decode -Mdir $(BUILD_DIR)/obj_reduced $(RTL) $(TB)
 
 clean:
