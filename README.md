@@ -133,8 +133,8 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Line and branch coverage, target 90 % | 96.8 % and 96.1 %, every unit at 90 % or more | `make coverage` |
 | Mutants | 56 killed, 2 proved equivalent, 1 waived, of 59 | `make mutants` |
 | Gate assertions proved unbounded | 17 of 22 | `make formal` |
-| Completion bound of a one-PRB job, 1,100 cycles | undecided | `make formal` |
-| Completion of a light job (interface chapter), limit 740 cycles | undecided by proof; 682 to 708 cycles over 120 seeded jobs | `make formal`, `make formal-sim` |
+| Completion bound of a one-PRB job, 1,100 cycles | undecided (not rerun on the present RTL) | `make -C dv/formal/top formal-completion` |
+| Completion of a light job (interface chapter), limit 740 cycles | undecided by proof (not rerun on the present RTL); 682 to 708 cycles over 120 seeded jobs | `make -C dv/formal/top formal-light`, `make formal-sim` |
 | Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with the glue, ckd_cmd, ckd_dma, ckd_dmrs, ckd_tint and ckd_llr netlists, the rest RTL | `make gate-sim` |
 | A model case on a synthesized netlist | no result: the ckd_cmd run was stopped after 42 minutes | `make gate-sim` |
 | Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,549,393 cells and macros, 90,433 flip-flops, not yet measured on the present RTL (known issues) | `make synth` |
