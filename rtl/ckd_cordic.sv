@@ -6,6 +6,7 @@ module ckd_cordic #(
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic             en_i,
+    input  logic             flush_i,
     input  logic             valid_i,
     input  logic [Width-1:0] x_i,
     input  logic [Width-1:0] y_i,
@@ -108,6 +109,9 @@ module ckd_cordic #(
         busy_q <= 1'b0;
         done_q <= 1'b0;
         step_q <= '0;
+      end else if (flush_i) begin
+        busy_q <= 1'b0;
+        done_q <= 1'b0;
       end else if (en_i) begin
         done_q <= busy_q && (step_q == LastStep);
         if (valid_i) begin
@@ -137,8 +141,11 @@ module ckd_cordic #(
     logic [Stages:0] valid_q;
     state_t state_q[Stages+1];
 
+    // the flush clears the valid bits only
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        valid_q <= '0;
+      end else if (flush_i) begin
         valid_q <= '0;
       end else if (en_i) begin
         valid_q <= {valid_q[Stages-1:0], valid_i};
@@ -175,8 +182,31 @@ module ckd_cordic #(
 
 `ifndef SYNTHESIS
   control_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({en_i, valid_i}))
-  else $error("ckd_cordic: enable or valid is unknown");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({en_i, flush_i, valid_i}))
+  else $error("ckd_cordic: enable, flush or valid is unknown");
+
+  // operands owed a result since the last flush
+  localparam int unsigned OwedWidth = $clog2(Stages + 2);
+
+  logic [OwedWidth-1:0] owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else if (flush_i) begin
+      owed_q <= '0;
+    end else if (en_i) begin
+      owed_q <= owed_q + OwedWidth'(valid_i) - OwedWidth'(valid_o);
+    end
+  end
+
+  result_after_operand :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> owed_q != '0)
+  else $error("ckd_cordic: result with no operand since the last flush");
+
+  busy_while_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o == (owed_q != '0))
+  else $error("ckd_cordic: busy differs from the operands in flight");
 
   if (!Rotate) begin : g_vector_checks
     magnitude_positive :

@@ -578,15 +578,13 @@ module ckd_cov
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (1'b1),
+      .flush_i(flush_i),
       .valid_i(setup_q[2] || setup_q[3]),
       .x_i    (setup_q[2] ? mantissa_full_q : mantissa_last_q),
       .valid_o(recip_valid),
       .y_o    (recip_y)
   );
 
-  // The reciprocal has no flush, so a flush in the finish step leaves samples in it that
-  // come out in the flush's tail or after the next job opens the gate. Only results in the
-  // finish step are taken.
   assign recip_result = recip_valid && (state_q == CovFinish);
 
   logic pipeline_valid;
@@ -733,6 +731,24 @@ module ckd_cov
       norm_busy = norm_busy || u_norm.tag_q[stage].valid;
     end
   end
+
+  // reciprocal operands owed a result since the last flush
+  logic [2:0] recip_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recip_owed_q <= '0;
+    end else if (flush_i) begin
+      recip_owed_q <= '0;
+    end else begin
+      recip_owed_q <= recip_owed_q + 3'(u_recip.valid_i) - 3'(recip_valid);
+    end
+  end
+
+  recip_of_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    recip_valid |-> (recip_owed_q != '0) && (state_q == CovFinish))
+  else $error("ckd_cov: reciprocal result of an operand from before the last flush");
 
   idle_holds_no_work :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

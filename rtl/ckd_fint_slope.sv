@@ -219,9 +219,7 @@ module ckd_fint_slope
 
   // angle
   // The slope is solved once per job, so the folded cordic is used instead of
-  // the pipeline of seven stages. A flush lets a solve finish, and its result
-  // is dropped because solving_q is clear. The unit stays busy until then, so
-  // its clock does not stop in mid-angle.
+  // the pipeline of seven stages.
   logic cordic_done;
   logic cordic_busy;
   logic [15:0] angle;
@@ -236,6 +234,7 @@ module ckd_fint_slope
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (1'b1),
+      .flush_i(flush_i),
       .valid_i(norm2_valid_q),
       .x_i    (shifted_re),
       .y_i    (shifted_im),
@@ -353,6 +352,25 @@ module ckd_fint_slope
   no_issue_while_solving :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !solving_q)
   else $error("ckd_fint_slope: correlation term during the slope solve");
+
+  // angle owed to this job
+  logic angle_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      angle_owed_q <= 1'b0;
+    end else if (flush_i) begin
+      angle_owed_q <= 1'b0;
+    end else if (norm2_valid_q) begin
+      angle_owed_q <= 1'b1;
+    end else if (cordic_done) begin
+      angle_owed_q <= 1'b0;
+    end
+  end
+
+  angle_of_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_done |-> angle_owed_q)
+  else $error("ckd_fint_slope: angle of an operand from before the last flush");
 `endif
 
 endmodule

@@ -247,12 +247,10 @@ module ckd_llr
     else $error("ckd_llr: disabled layer reaches the output");
   end
 
-  // the report's reciprocal is left out: it steps only in the report's preparation, so a
-  // flush there leaves its samples in place for the next job, which overwrites them
   idle_holds_no_work :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o |-> (valid_q == '0) && !u_skid.out_valid_q && !u_skid.skid_valid_q &&
-        u_report.idle_o && (u_report.log_valid_q == '0) &&
+        u_report.idle_o && (u_report.log_valid_q == '0) && (u_report.u_recip.valid_q == '0) &&
         (u_report.cfo_valid_q == '0) && (u_report.cfo_post_q == '0) && !report_valid_o)
   else $error("ckd_llr: idle while an LLR or the report still holds work");
 `endif

@@ -332,6 +332,7 @@ module ckd_llr_report
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (state_q == ReportPrep),
+      .flush_i(flush_i),
       .valid_i((state_q == ReportPrep) && (step_q == '0)),
       .x_i    (prb_mantissa),
       .valid_o(recip_valid),
@@ -483,6 +484,25 @@ module ckd_llr_report
       slope_i
   ))
   else $error("ckd_llr_report: sums changed while they were read");
+
+  // the reciprocal of the prb count is owed from its operand until it is taken
+  logic recip_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recip_owed_q <= 1'b0;
+    end else if (flush_i) begin
+      recip_owed_q <= 1'b0;
+    end else if (u_recip.en_i && u_recip.valid_i) begin
+      recip_owed_q <= 1'b1;
+    end else if (recip_valid) begin
+      recip_owed_q <= 1'b0;
+    end
+  end
+
+  recip_of_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recip_valid |-> recip_owed_q)
+  else $error("ckd_llr_report: reciprocal result of an operand from before the last flush");
 
   report_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)

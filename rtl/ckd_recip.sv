@@ -2,6 +2,7 @@ module ckd_recip (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        en_i,
+    input  logic        flush_i,
     input  logic        valid_i,
     input  logic [15:0] x_i,
     output logic        valid_o,
@@ -42,8 +43,11 @@ module ckd_recip (
   logic [ScaledWidth-1:0] rounded;
   logic [16:0] y_q;
 
+  // the flush clears the valid bits only
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
       valid_q <= '0;
     end else if (en_i) begin
       valid_q <= {valid_q[Stages-2:0], valid_i};
@@ -118,8 +122,27 @@ module ckd_recip (
   else $error("ckd_recip: correction overflow");
 
   control_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({en_i, valid_i}))
-  else $error("ckd_recip: enable or valid is unknown");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({en_i, flush_i, valid_i}))
+  else $error("ckd_recip: enable, flush or valid is unknown");
+
+  // operands owed a result since the last flush
+  localparam int unsigned OwedWidth = $clog2(Stages + 1);
+
+  logic [OwedWidth-1:0] owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else if (flush_i) begin
+      owed_q <= '0;
+    end else if (en_i) begin
+      owed_q <= owed_q + OwedWidth'(valid_i) - OwedWidth'(valid_o);
+    end
+  end
+
+  result_after_operand :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> owed_q != '0)
+  else $error("ckd_recip: result with no operand since the last flush");
 `endif
 
 endmodule

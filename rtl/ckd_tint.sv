@@ -643,14 +643,12 @@ module ckd_tint
     end
   end
 
-  // samples left in the cordic by a flush are dropped (ckd_tint_cfo), so only those of the
-  // running job count
   idle_holds_no_work :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o |-> (state_q != TintCollect) && (state_q != TintDrain) && !sweep_busy &&
         !finish_valid_q && (finish_wait_q == '0) && !u_cfo.reduce_valid_q &&
         !u_cfo.cordic_in_valid_q && !u_cfo.serial_q && !cfo_slots_busy && !u_cfo.cfo_valid_q &&
-        ((u_cfo.cordic_flight_q & ~u_cfo.cordic_stale_q) == '0) && !rsp_valid_q)
+        (u_cfo.cordic_flight_q == '0) && !rsp_valid_q)
   else $error("ckd_tint: idle while a sweep, a CFO or a response still holds work");
 `endif
 

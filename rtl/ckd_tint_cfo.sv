@@ -137,6 +137,7 @@ module ckd_tint_cfo
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (1'b1),
+      .flush_i(flush_i),
       .valid_i(serial_slot.valid && !serial_slot.zero),
       .x_i    (cordic_x_q[serial_layer]),
       .y_i    (cordic_y_q[serial_layer]),
@@ -231,37 +232,30 @@ module ckd_tint_cfo
     else $error("ckd_tint_cfo: correlation of layer %0d too wide", l);
   end
 
-  // The cordic has no flush, so samples that are in it at a flush come out later, in the
-  // flush's tail or after the next job opens the gate, with no slot. They are dropped.
+  // cordic operands of this job, at the stage they have reached
   logic cordic_start;
   logic [CordicLatency-1:0] cordic_flight_q;
-  logic [CordicLatency-1:0] cordic_stale_q;
 
   assign cordic_start = serial_slot.valid && !serial_slot.zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cordic_flight_q <= '0;
-      cordic_stale_q  <= '0;
+    end else if (flush_i) begin
+      cordic_flight_q <= '0;
     end else begin
       cordic_flight_q <= {cordic_flight_q[CordicLatency-2:0], cordic_start};
-      if (flush_i) begin
-        cordic_stale_q <= {cordic_flight_q[CordicLatency-2:0], cordic_start};
-      end else begin
-        cordic_stale_q <= {cordic_stale_q[CordicLatency-2:0], 1'b0};
-      end
     end
   end
 
   cordic_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cordic_valid == cordic_flight_q[CordicLatency-1])
-  else $error("ckd_tint_cfo: cordic sample count differs from the cordic");
+  else $error("ckd_tint_cfo: cordic result of an operand from before the last flush, or lost");
 
   cordic_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cordic_valid && !cordic_stale_q[CordicLatency-1] |->
-        slot_q[CordicLatency-1].valid && !slot_q[CordicLatency-1].zero)
+    cordic_valid |-> slot_q[CordicLatency-1].valid && !slot_q[CordicLatency-1].zero)
   else $error("ckd_tint_cfo: cordic output out of step with its layer");
 
   input_spacing :

@@ -202,6 +202,7 @@ module ckd_wgt_ldl
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (1'b1),
+      .flush_i(flush_i),
       .valid_i(pivot_q[SeedStage-1].valid && !pivot_zero_q[SeedStage-1]),
       .x_i    (pivot_dn_q[SeedStage][30:15]),
       .valid_o(recip_valid),
@@ -519,6 +520,23 @@ module ckd_wgt_ldl
       out_o
   ))
   else $error("ckd_wgt_ldl: result changed before it was taken");
+
+  // reciprocal operands owed a result since the last flush
+  logic [2:0] recip_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recip_owed_q <= '0;
+    end else if (flush_i) begin
+      recip_owed_q <= '0;
+    end else begin
+      recip_owed_q <= recip_owed_q + 3'(u_recip.valid_i) - 3'(recip_valid);
+    end
+  end
+
+  recip_of_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recip_valid |-> recip_owed_q != '0)
+  else $error("ckd_wgt_ldl: reciprocal result of an operand from before the last flush");
 `endif
 
 endmodule

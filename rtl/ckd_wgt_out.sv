@@ -272,6 +272,7 @@ module ckd_wgt_out
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (run || mean_run),
+      .flush_i(flush_i),
       .valid_i(mean_run ? mean_recip_issue : recip_issue),
       .x_i    (mean_run ? mean_recip_x : recip_x),
       .valid_o(recip_valid),
@@ -498,6 +499,23 @@ module ckd_wgt_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     run && u_multiply.valid_i |-> job_i.layer_enable[sinr_lane])
   else $error("ckd_wgt_out: sinr multiply of disabled layer %0d", sinr_lane);
+
+  // reciprocal operands owed a result since the last flush, of the solves and the mean
+  logic [2:0] recip_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recip_owed_q <= '0;
+    end else if (flush_i) begin
+      recip_owed_q <= '0;
+    end else if (u_recip.en_i) begin
+      recip_owed_q <= recip_owed_q + 3'(u_recip.valid_i) - 3'(recip_valid);
+    end
+  end
+
+  recip_of_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recip_valid |-> recip_owed_q != '0)
+  else $error("ckd_wgt_out: reciprocal result of an operand from before the last flush");
 
   exponent_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -105,6 +105,7 @@ module lint_leaves (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (in_i[0]),
+      .flush_i(in_i[62]),
       .valid_i(in_i[1]),
       .x_i    (in_i[21:2]),
       .y_i    (in_i[41:22]),

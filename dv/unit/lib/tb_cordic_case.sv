@@ -10,6 +10,7 @@ module tb_cordic_case #(
 
   localparam int unsigned Latency = 8;
   localparam int unsigned ResetAt = 5000;
+  localparam int unsigned Depths = Latency + 1;
 
   typedef struct packed {
     logic [Width-1:0] x;
@@ -36,7 +37,10 @@ module tb_cordic_case #(
   int unsigned cycle;
   logic rst_n;
   logic enable;
+  logic flush;
   logic valid_in;
+  int unsigned flushes[Depths];
+  logic [Depths-1:0] occupied;
   logic [63:0] junk;
   vector_t current;
   logic loaded;
@@ -64,6 +68,8 @@ module tb_cordic_case #(
     cycle = 0;
     rst_n = 1'b1;
     enable = 1'b0;
+    flush = 1'b0;
+    flushes = '{default: 0};
     valid_in = 1'b0;
     junk = '0;
     finished = 1'b0;
@@ -112,6 +118,7 @@ module tb_cordic_case #(
       .clk_i  (clk_i),
       .rst_ni (rst_n),
       .en_i   (enable),
+      .flush_i(flush),
       .valid_i(valid_in),
       .x_i    (valid_in ? current.x : junk[Width-1:0]),
       .y_i    (valid_in ? current.y : junk[2*Width-1:Width]),
@@ -123,7 +130,10 @@ module tb_cordic_case #(
       .busy_o (busy)
   );
 
-  assign result = {x_result, y_result, z_result};
+  assign result   = {x_result, y_result, z_result};
+
+  // depth 0 is an operand at the input, depth d one in valid stage d - 1
+  assign occupied = {u_dut.g_pipeline.valid_q, enable && valid_in};
 
   always @(posedge clk_i) begin
     if (loaded && !finished) begin
@@ -134,7 +144,16 @@ module tb_cordic_case #(
         end
         errors_o <= errors_o + 1;
       end
-      if (rst_n && enable) begin
+      if (rst_n && flush) begin
+        // a flush drops what is in flight, which is sent again
+        for (int depth = 0; depth < Depths; depth++) begin
+          if (occupied[depth]) flushes[depth] <= flushes[depth] + 1;
+        end
+        if (pending.size() != 0) begin
+          index <= pending[0].index;
+        end
+        pending.delete();
+      end else if (rst_n && enable) begin
         edges <= edges + 1;
         if (valid_out) begin
           if (pending.size() == 0) begin
@@ -172,6 +191,7 @@ module tb_cordic_case #(
         pending.delete();
       end
       enable <= ($urandom_range(7) != 0);
+      flush <= ($urandom_range(31) == 0);
       valid_in <= ($urandom_range(3) != 0);
       junk <= {$urandom(), $urandom()};
     end
@@ -179,9 +199,20 @@ module tb_cordic_case #(
 
   always @(posedge clk_i) begin
     if (finished && !done_o) begin
-      done_o <= 1'b1;
-      $display("%s %s: %0d vectors, %0d mismatches", (errors_o == 0) ? "PASS" : "FAIL", Name,
-               checked, errors_o);
+      automatic int unsigned missed = 0;
+      automatic string counts = "";
+      for (int depth = 0; depth < Depths; depth++) begin
+        counts = $sformatf("%s %0d", counts, flushes[depth]);
+        if (flushes[depth] == 0) begin
+          $display("%s: no flush with an operand at depth %0d", Name, depth);
+          missed++;
+        end
+      end
+      done_o   <= 1'b1;
+      errors_o <= errors_o + missed;
+      $display("%s %s: %0d vectors, %0d mismatches, flushes by depth%s",
+               (errors_o + missed == 0) ? "PASS" : "FAIL", Name, checked, errors_o + missed,
+               counts);
     end
   end
 
