@@ -434,8 +434,9 @@ module ckd_wgt_build
             (product_masked[3] == '0 || job_i.layer_enable[3]))
   else $error("ckd_wgt_build: a disabled layer reached the sum");
 
+  // the flush cycle may already carry the next job's enables
   disabled_antenna_contributes_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     sum_valid &&
     !(job_i.antenna_enable[row_out] && job_i.antenna_enable[col_out]) |->
       half_q[0] == '0 && half_q[1] == '0 && r_re == '0 && r_im == '0)
