@@ -5,6 +5,7 @@ module tb_ckd_wgt;
   localparam int unsigned JobTimeout = 200000;
   localparam int unsigned MaxInterval = 32;
   localparam int unsigned IdleWait = 200;
+  localparam int unsigned RecipDepths = 6;
 
   typedef struct {
     cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] h;
@@ -346,6 +347,64 @@ module tb_ckd_wgt;
     release_banks();
   endtask
 
+  // Depth 0 is an operand at the input of a reciprocal, depth d one in its valid stage
+  // d - 1. Leaf 0 is the reciprocal of the LDL pivots, 1 that of the output stage in a
+  // solve and 2 the same one in the segment mean.
+  function automatic bit recip_at_depth(int leaf, int depth);
+    logic enable;
+    logic valid;
+    logic [RecipDepths-2:0] stages;
+    if (leaf == 0) begin
+      enable = dut.u_ldl.u_recip.en_i;
+      valid  = dut.u_ldl.u_recip.valid_i;
+      stages = dut.u_ldl.u_recip.valid_q;
+    end else begin
+      if ((leaf == 2) != dut.u_out.mean_run) return 0;
+      enable = dut.u_out.u_recip.en_i;
+      valid  = dut.u_out.u_recip.valid_i;
+      stages = dut.u_out.u_recip.valid_q;
+    end
+    return (depth == 0) ? (enable && valid) : stages[depth-1];
+  endfunction
+
+  // The job is started again after a flush with an operand at each depth of each
+  // reciprocal in turn, and the last flush starts the recorded run, so a result left
+  // in a reciprocal would meet the first solves of that run.
+  task automatic cut_at_depths(int jobs);
+    int leaves;
+    bit reached;
+    leaves = job.dfts ? 3 : 2;
+    recording = 0;
+    restart_job();
+    for (int leaf = 0; leaf < leaves; leaf++) begin
+      for (int depth = 0; depth < RecipDepths; depth++) begin
+        reached = 0;
+        for (int waited = 0; waited < JobTimeout && !reached; waited++) begin
+          @(negedge clk);
+          reached = recip_at_depth(leaf, depth);
+        end
+        if (!reached) begin
+          $error("tb: job %0d has no operand at depth %0d of reciprocal %0d", jobs, depth, leaf);
+          errors++;
+        end
+        flush = 1'b1;
+        @(posedge clk);
+        flush <= 1'b0;
+        #1;
+        recording = (leaf == leaves - 1) && (depth == RecipDepths - 1);
+        if (!idle) begin
+          $error("tb: unit not idle after a flush");
+          errors++;
+        end
+        job_done = 0;
+        max_interval = 0;
+        prb_transfers = 0;
+        release_banks();
+      end
+    end
+    $display("tb: job %0d restarted after a flush at each depth of %0d reciprocals", jobs, leaves);
+  endtask
+
   // every bank is released before the next job
   task automatic release_banks();
     repeat (2) @(posedge clk);
@@ -519,7 +578,11 @@ module tb_ckd_wgt;
         release_banks();
       end
       recording = 1;
-      restart_job();
+      if (jobs == 2 || jobs == 6) begin
+        cut_at_depths(jobs);
+      end else begin
+        restart_job();
+      end
       wait_cycles = 0;
       while (!job_done && wait_cycles < JobTimeout) begin
         @(posedge clk);
