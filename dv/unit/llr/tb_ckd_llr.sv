@@ -7,10 +7,13 @@ module tb_ckd_llr;
   localparam int unsigned DrainCycles = 60;
   localparam int unsigned StallLimit = 20000;
   localparam int unsigned FullRateSlack = 20;
+  localparam int unsigned RecipDepths = 6;
+  localparam int unsigned SweepJob = 3;
 
   logic clk;
   logic rst_n;
   logic flush;
+  logic cut_flush;
   job_t job;
   logic eq_valid;
   logic eq_ready;
@@ -29,7 +32,7 @@ module tb_ckd_llr;
   ckd_llr dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .flush_i       (flush),
+      .flush_i       (flush || cut_flush),
       .job_i         (job),
       .eq_valid_i    (eq_valid),
       .eq_ready_o    (eq_ready),
@@ -48,6 +51,22 @@ module tb_ckd_llr;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // Depth 0 is the count operand at the input of the report's reciprocal, depth d the
+  // operand in its valid stage d - 1. The flush is raised between clock edges, so it
+  // acts on the edge that would have moved the operand on.
+  int cut_depth;
+  bit cut_seen;
+
+  always @(negedge clk) begin
+    cut_flush <= 1'b0;
+    if (cut_depth >= 0 && !cut_seen && ((cut_depth == 0) ?
+        (dut.u_report.u_recip.en_i && dut.u_report.u_recip.valid_i) :
+        dut.u_report.u_recip.valid_q[cut_depth-1])) begin
+      cut_flush <= 1'b1;
+      cut_seen  <= 1'b1;
+    end
+  end
 
   int field[JobFields];
   eq_t eq_list[$];
@@ -156,7 +175,8 @@ module tb_ckd_llr;
     $fwrite(out_file, "\n");
   endfunction
 
-  task automatic run_job();
+  // a cut run stops at the flush with the reciprocal operand at depth cut and logs nothing
+  task automatic run_job(int cut);
     int sent;
     int out_count;
     int stall;
@@ -176,10 +196,16 @@ module tb_ckd_llr;
     out_count = 0;
     stall = 0;
     have_report = 0;
+    cut_seen = 0;
+    cut_depth = cut;
     while (out_count < field[10] || !have_report || sent < eq_list.size()) begin
       @(posedge clk);
       stall++;
       cycles++;
+      if (cut_seen) begin
+        aborted = 1;
+        break;
+      end
       in_valid = job.dfts ? tdec_valid : eq_valid;
       in_ready = job.dfts ? tdec_ready : eq_ready;
       if (in_valid && in_ready) begin
@@ -192,7 +218,7 @@ module tb_ckd_llr;
         break;
       end
       if (llr_valid && llr_ready) begin
-        if (field[14] == 0) log_llr(llr);
+        if (field[14] == 0 && cut < 0) log_llr(llr);
         out_count++;
         last_output = cycles;
         stall = 0;
@@ -229,6 +255,19 @@ module tb_ckd_llr;
     end
     eq_valid   <= 1'b0;
     tdec_valid <= 1'b0;
+    cut_depth = -1;
+    if (cut >= 0) begin
+      @(posedge clk);
+      if (!aborted) begin
+        $display("ERROR: the job ended before its reciprocal operand reached depth %0d", cut);
+        errors++;
+      end
+      if (!idle || llr_valid || report_valid) begin
+        $display("ERROR: not idle after a flush at reciprocal depth %0d", cut);
+        errors++;
+      end
+      return;
+    end
     if (aborted && field[15] != 0) begin
       // reset in mid-traffic; no port may accept while it is held
       #1 rst_n = 1'b0;
@@ -302,6 +341,8 @@ module tb_ckd_llr;
     if (out_file == 0) $fatal(1, "cannot open %s", out_path);
     rst_n = 1'b0;
     flush = 1'b0;
+    cut_depth = -1;
+    cut_seen = 0;
     job = '0;
     eq_valid = 1'b0;
     tdec_valid = 1'b0;
@@ -319,7 +360,14 @@ module tb_ckd_llr;
     forever begin
       parse_job(found);
       if (!found) break;
-      run_job();
+      // the job is first cut by a flush at each depth of the report's reciprocal, and the
+      // last flush starts the recorded run
+      if (jobs == SweepJob) begin
+        if (field[14] != 0) $fatal(1, "job %0d of the depth sweep is an aborted job", jobs);
+        for (int depth = 0; depth < RecipDepths; depth++) run_job(depth);
+        $display("job %0d restarted after a flush at each reciprocal depth", jobs);
+      end
+      run_job(-1);
       jobs++;
     end
     $fclose(out_file);
