@@ -4,6 +4,8 @@ module tb_ckd_tint;
   localparam cfg_t Cfg = CfgDefault;
   localparam longint unsigned CycleLimit = 2_000_000;
   localparam int unsigned JobFields = 9;
+  localparam int unsigned CordicDepths = 9;
+  localparam int unsigned CutLimit = 20000;
 
   class tint_job;
     int field[JobFields];
@@ -14,6 +16,8 @@ module tb_ckd_tint;
   logic clk;
   logic rst_n;
   logic flush;
+  logic cut_flush;
+  logic cut_hold;
   job_t job;
   logic chan_valid;
   logic chan_ready;
@@ -31,9 +35,9 @@ module tb_ckd_tint;
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .flush_i         (flush),
+      .flush_i         (flush || cut_flush),
       .job_i           (job),
-      .chan_valid_i    (chan_valid),
+      .chan_valid_i    (chan_valid && !cut_hold),
       .chan_ready_o    (chan_ready),
       .chan_i          (chan),
       .chan_req_valid_i(request_valid),
@@ -47,6 +51,26 @@ module tb_ckd_tint;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // Depth 0 is an operand at the input of the CFO cordic, depth d one in its valid stage
+  // d - 1. The flush is raised between clock edges, so it acts on the edge that would have
+  // moved the operand on, and the channel stream is held from then on.
+  int cut_depth;
+  bit cut_seen;
+
+  function automatic bit cordic_at_depth(int depth);
+    if (depth == 0) return dut.u_cfo.u_cordic.en_i && dut.u_cfo.u_cordic.valid_i;
+    return dut.u_cfo.u_cordic.g_pipeline.valid_q[depth-1];
+  endfunction
+
+  always @(negedge clk) begin
+    cut_flush <= 1'b0;
+    if (cut_depth >= 0 && !cut_seen && cordic_at_depth(cut_depth)) begin
+      cut_flush <= 1'b1;
+      cut_hold  <= 1'b1;
+      cut_seen  <= 1'b1;
+    end
+  end
 
   tint_job jobs[$];
   int out_file;
@@ -130,6 +154,23 @@ module tb_ckd_tint;
     chan <= chan_t'($urandom());
   endtask
 
+  // the job's channel stream, cut by a flush with a cordic operand at the given depth
+  task automatic cut_at_depth(tint_job current, int depth);
+    cut_seen  = 0;
+    cut_depth = depth;
+    fork
+      send_chan(current, 1'b0);
+    join_none
+    for (int waited = 0; waited < CutLimit && !cut_seen; waited++) @(posedge clk);
+    disable fork;
+    cut_depth = -1;
+    chan_valid <= 1'b0;
+    if (!cut_seen) $fatal(1, "FAIL: no cordic operand reached depth %0d", depth);
+    @(posedge clk);
+    cut_hold <= 1'b0;
+    if (!idle) $fatal(1, "not idle after a flush at cordic depth %0d", depth);
+  endtask
+
   task automatic send_requests(tint_job current);
     foreach (current.request[i]) begin
       request_valid <= 1'b0;
@@ -149,6 +190,7 @@ module tb_ckd_tint;
     bit flushed;
     bit in_reset;
     bit immediate;
+    bit swept;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim");
     if (!$value$plusargs("out=%s", out_path)) $fatal(1, "no +out");
     load(stim_path);
@@ -159,6 +201,11 @@ module tb_ckd_tint;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     flush = 1'b0;
+    cut_flush = 1'b0;
+    cut_hold = 1'b0;
+    cut_depth = -1;
+    cut_seen = 0;
+    swept = 0;
     job = '0;
     chan_valid = 1'b0;
     request_valid = 1'b0;
@@ -225,6 +272,14 @@ module tb_ckd_tint;
         if (!idle) $fatal(1, "not idle after flush");
         flushed = 1'b1;
       end else begin
+        // The first job with two positions is first cut by a flush at each depth of the
+        // CFO cordic, and the last flush starts the recorded run.
+        if (!swept && !immediate && current.field[1] >= 2) begin
+          for (int depth = 0; depth < CordicDepths; depth++) cut_at_depth(current, depth);
+          $display("job %0d restarted after a flush at each cordic depth", j);
+          swept   = 1;
+          flushed = 1;
+        end
         // without a flush at the end of the previous job, the unit still serves that job
         // until the first channel transfer, so requests wait for the channel stream
         fork
@@ -258,6 +313,7 @@ module tb_ckd_tint;
       rst_n <= 1'b1;
       @(posedge clk);
     end
+    if (!swept) $fatal(1, "FAIL: no job with two positions for the cordic depth sweep");
     $fclose(out_file);
     $display("PASS: %0d jobs (%0d flushed and %0d reset in mid-traffic), %0d responses, %0d cycles",
              jobs.size(), aborts, resets, responses, cycles);
