@@ -16,6 +16,8 @@ module tb_ckd_cov
   };
   localparam longint unsigned CycleLimit = 2_000_000;
   localparam int unsigned JobFields = 14;
+  localparam int unsigned RecipDepths = 6;
+  localparam int unsigned CutLimit = 20000;
 
   class cov_job;
     longint field[JobFields];
@@ -26,6 +28,8 @@ module tb_ckd_cov
   logic clk;
   logic rst_n;
   logic flush;
+  logic cut_flush;
+  logic cut_hold;
   job_t job;
   logic resid_valid;
   logic resid_ready;
@@ -43,9 +47,9 @@ module tb_ckd_cov
   ) dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .flush_i          (flush),
+      .flush_i          (flush || cut_flush),
       .job_i            (job),
-      .resid_est_valid_i(resid_valid),
+      .resid_est_valid_i(resid_valid && !cut_hold),
       .resid_est_ready_o(resid_ready),
       .resid_est_i      (resid),
       .cov_req_valid_i  (request_valid),
@@ -59,6 +63,26 @@ module tb_ckd_cov
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // Depth 0 is a sample count at the input of the reciprocal, depth d one in its valid
+  // stage d - 1. The flush is raised between clock edges, so it acts on the edge that
+  // would have moved the operand on, and the residual stream is held from then on.
+  int cut_depth;
+  bit cut_seen;
+
+  function automatic bit recip_at_depth(int depth);
+    if (depth == 0) return dut.u_recip.en_i && dut.u_recip.valid_i;
+    return dut.u_recip.valid_q[depth-1];
+  endfunction
+
+  always @(negedge clk) begin
+    cut_flush <= 1'b0;
+    if (cut_depth >= 0 && !cut_seen && recip_at_depth(cut_depth)) begin
+      cut_flush <= 1'b1;
+      cut_hold  <= 1'b1;
+      cut_seen  <= 1'b1;
+    end
+  end
 
   cov_job jobs[$];
   int out_file;
@@ -140,6 +164,23 @@ module tb_ckd_cov
     resid <= resid_est_t'({$urandom(), $urandom(), $urandom(), $urandom()});
   endtask
 
+  // the job's residual stream, cut by a flush with a reciprocal operand at the given depth
+  task automatic cut_at_depth(cov_job current, int depth);
+    cut_seen  = 0;
+    cut_depth = depth;
+    fork
+      send_entries(current, 1'b0);
+    join_none
+    for (int waited = 0; waited < CutLimit && !cut_seen; waited++) @(posedge clk);
+    disable fork;
+    cut_depth = -1;
+    resid_valid <= 1'b0;
+    if (!cut_seen) $fatal(1, "FAIL: no reciprocal operand reached depth %0d", depth);
+    @(posedge clk);
+    cut_hold <= 1'b0;
+    if (!idle) $fatal(1, "not idle after a flush at reciprocal depth %0d", depth);
+  endtask
+
   task automatic send_requests(cov_job current);
     foreach (current.request[i]) begin
       request_valid <= 1'b0;
@@ -159,6 +200,7 @@ module tb_ckd_cov
     bit flushed;
     bit in_reset;
     bit immediate;
+    bit swept;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim");
     if (!$value$plusargs("out=%s", out_path)) $fatal(1, "no +out");
     load(stim_path);
@@ -169,6 +211,11 @@ module tb_ckd_cov
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     flush = 1'b0;
+    cut_flush = 1'b0;
+    cut_hold = 1'b0;
+    cut_depth = -1;
+    cut_seen = 0;
+    swept = 0;
     job = '0;
     resid_valid = 1'b0;
     request_valid = 1'b0;
@@ -230,6 +277,14 @@ module tb_ckd_cov
         if (!idle) $fatal(1, "not idle after flush");
         flushed = 1'b1;
       end else begin
+        // The first job that starts with no reset is first cut by a flush at each depth of
+        // the reciprocal, and the last flush starts the recorded run.
+        if (!swept && !immediate) begin
+          for (int depth = 0; depth < RecipDepths; depth++) cut_at_depth(current, depth);
+          $display("job %0d restarted after a flush at each reciprocal depth", j);
+          swept   = 1;
+          flushed = 1;
+        end
         // without a flush at the end of the previous job, the unit still serves that job
         // until the first residual, so requests wait for the residual stream
         fork
@@ -259,6 +314,7 @@ module tb_ckd_cov
       rst_n <= 1'b1;
       @(posedge clk);
     end
+    if (!swept) $fatal(1, "FAIL: no job for the reciprocal depth sweep");
     $fclose(out_file);
     $display("PASS: %0d jobs (%0d flushed and %0d reset in mid-traffic), %0d responses, %0d cycles",
              jobs.size(), aborts, resets, responses, cycles);
