@@ -1,5 +1,5 @@
 module tb_arith #(
-    parameter int unsigned Cases = 13
+    parameter int unsigned Cases = 14
 ) (
     input  logic                    clk_i,
     output logic        [Cases-1:0] done_o,
@@ -80,6 +80,18 @@ module tb_arith #(
       .clk_i   (clk_i),
       .done_o  (done_o[6]),
       .errors_o(errors_o[6])
+  );
+
+  tb_cordic_case #(
+      .Width (16),
+      .Rotate(1'b0),
+      .Folded(1'b1),
+      .Name  ("cordic_folded16"),
+      .File  ("cordic_vector16")
+  ) u_cordic_folded16 (
+      .clk_i   (clk_i),
+      .done_o  (done_o[13]),
+      .errors_o(errors_o[13])
   );
 
   tb_recip_case #(

@@ -1,7 +1,9 @@
 module tb_cordic_case #(
     parameter int unsigned Width = 16,
     parameter bit Rotate = 1'b0,
-    parameter string Name = "cordic"
+    parameter bit Folded = 1'b0,
+    parameter string Name = "cordic",
+    parameter string File = Name
 ) (
     input  logic        clk_i,
     output logic        done_o,
@@ -38,6 +40,7 @@ module tb_cordic_case #(
   logic rst_n;
   logic enable;
   logic flush;
+  logic valid_want;
   logic valid_in;
   int unsigned flushes[Depths];
   logic [Depths-1:0] occupied;
@@ -70,7 +73,7 @@ module tb_cordic_case #(
     enable = 1'b0;
     flush = 1'b0;
     flushes = '{default: 0};
-    valid_in = 1'b0;
+    valid_want = 1'b0;
     junk = '0;
     finished = 1'b0;
     loaded = 1'b0;
@@ -79,7 +82,7 @@ module tb_cordic_case #(
     // a real falling edge, so the asynchronous reset is seen at time zero
     #1 rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", directory)) directory = ".";
-    file = $fopen({directory, "/", Name, ".hex"}, "r");
+    file = $fopen({directory, "/", File, ".hex"}, "r");
     if (file != 0) begin
       while ($fscanf(
           file,
@@ -103,7 +106,7 @@ module tb_cordic_case #(
     end
     loaded = (vectors.size() != 0);
     if (!loaded) begin
-      $display("%s: no vectors in %s", Name, {directory, "/", Name, ".hex"});
+      $display("%s: no vectors in %s", Name, {directory, "/", File, ".hex"});
       errors_o = 1;
       finished = 1'b1;
     end
@@ -113,7 +116,8 @@ module tb_cordic_case #(
 
   ckd_cordic #(
       .Width (Width),
-      .Rotate(Rotate)
+      .Rotate(Rotate),
+      .Folded(Folded)
   ) u_dut (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
@@ -130,10 +134,22 @@ module tb_cordic_case #(
       .busy_o (busy)
   );
 
-  assign result   = {x_result, y_result, z_result};
+  assign result = {x_result, y_result, z_result};
 
-  // depth 0 is an operand at the input, depth d one in valid stage d - 1
-  assign occupied = {u_dut.g_pipeline.valid_q, enable && valid_in};
+  // Depth 0 is an operand at the input, depth d one in valid stage d - 1, or in step d - 1
+  // of the folded CORDIC, which takes an operand only while it is free.
+  if (Folded) begin : g_folded_depth
+    for (genvar step = 0; step < Latency - 1; step++) begin : g_step
+      assign occupied[step+1] = u_dut.g_folded.busy_q && (u_dut.g_folded.step_q == step);
+    end
+    assign occupied[Latency] = u_dut.g_folded.done_q;
+    assign valid_in = valid_want && !u_dut.g_folded.busy_q;
+  end else begin : g_pipeline_depth
+    assign occupied[Latency:1] = u_dut.g_pipeline.valid_q;
+    assign valid_in = valid_want;
+  end
+
+  assign occupied[0] = enable && valid_in;
 
   always @(posedge clk_i) begin
     if (loaded && !finished) begin
@@ -192,7 +208,7 @@ module tb_cordic_case #(
       end
       enable <= ($urandom_range(7) != 0);
       flush <= ($urandom_range(31) == 0);
-      valid_in <= ($urandom_range(3) != 0);
+      valid_want <= ($urandom_range(3) != 0);
       junk <= {$urandom(), $urandom()};
     end
   end

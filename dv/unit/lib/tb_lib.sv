@@ -1,6 +1,6 @@
 module tb_lib;
 
-  localparam int unsigned ArithCases = 13;
+  localparam int unsigned ArithCases = 14;
   localparam int unsigned StreamCases = 7;
   localparam int unsigned RamCases = 13;
   localparam int unsigned ClockCases = 2;
