@@ -8,8 +8,8 @@ module tb_ckd_fint;
   localparam longint unsigned CycleLimit = 5_000_000;
   // cycles by which the last estimate may trail an ideal unit without filter latency
   localparam int unsigned LatencyLimit = 48;
-  // an angle of the folded slope cordic, seven steps and the result, may end after a flush
-  localparam int unsigned AngleCycles = 8;
+  // cycles from the end of a job until the unit reports idle
+  localparam int unsigned IdleCycles = 8;
 
   // job line fields
   localparam int unsigned FieldIndex = 0;
@@ -496,7 +496,11 @@ module tb_ckd_fint;
         $display("job %0d: flushed with a slope angle in flight", item.field[FieldIndex]);
       end
       flush <= 1'b0;
-      repeat (2) @(posedge clk);
+      @(posedge clk);
+      if (item.field[FieldStop] != 2 && dut.u_slope.u_cordic.busy_o) begin
+        $fatal(1, "job %0d: the slope angle outlived the flush", item.field[FieldIndex]);
+      end
+      @(posedge clk);
       rst_n <= 1'b1;
       @(posedge clk);
     end else begin
@@ -540,7 +544,7 @@ module tb_ckd_fint;
     while (!idle) begin
       @(posedge clk);
       waited++;
-      if (waited > AngleCycles) begin
+      if (waited > IdleCycles) begin
         $fatal(1, "job %0d: unit not idle after its job", item.field[FieldIndex]);
       end
     end

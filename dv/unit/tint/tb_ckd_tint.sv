@@ -256,8 +256,7 @@ module tb_ckd_tint;
         if ($urandom_range(1) == 1) begin
           repeat ($urandom_range(20)) @(posedge clk);
         end else begin
-          // flush while the cordic of the CFO stage holds samples, which it keeps through the
-          // flush and drops later
+          // flush while the cordic of the CFO stage holds samples
           for (int wait_cycles = 0; wait_cycles < 40; wait_cycles++) begin
             if (dut.u_cfo.cordic_flight_q != '0) break;
             @(posedge clk);
