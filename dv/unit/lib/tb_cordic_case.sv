@@ -1,7 +1,9 @@
 module tb_cordic_case #(
     parameter int unsigned Width = 16,
     parameter bit Rotate = 1'b0,
-    parameter string Name = "cordic"
+    parameter bit Folded = 1'b0,
+    parameter string Name = "cordic",
+    parameter string File = Name
 ) (
     input  logic        clk_i,
     output logic        done_o,
@@ -10,6 +12,7 @@ module tb_cordic_case #(
 
   localparam int unsigned Latency = 8;
   localparam int unsigned ResetAt = 5000;
+  localparam int unsigned Depths = Latency + 1;
 
   typedef struct packed {
     logic [Width-1:0] x;
@@ -36,7 +39,11 @@ module tb_cordic_case #(
   int unsigned cycle;
   logic rst_n;
   logic enable;
+  logic flush;
+  logic valid_want;
   logic valid_in;
+  int unsigned flushes[Depths];
+  logic [Depths-1:0] occupied;
   logic [63:0] junk;
   vector_t current;
   logic loaded;
@@ -64,7 +71,9 @@ module tb_cordic_case #(
     cycle = 0;
     rst_n = 1'b1;
     enable = 1'b0;
-    valid_in = 1'b0;
+    flush = 1'b0;
+    flushes = '{default: 0};
+    valid_want = 1'b0;
     junk = '0;
     finished = 1'b0;
     loaded = 1'b0;
@@ -73,7 +82,7 @@ module tb_cordic_case #(
     // a real falling edge, so the asynchronous reset is seen at time zero
     #1 rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", directory)) directory = ".";
-    file = $fopen({directory, "/", Name, ".hex"}, "r");
+    file = $fopen({directory, "/", File, ".hex"}, "r");
     if (file != 0) begin
       while ($fscanf(
           file,
@@ -97,7 +106,7 @@ module tb_cordic_case #(
     end
     loaded = (vectors.size() != 0);
     if (!loaded) begin
-      $display("%s: no vectors in %s", Name, {directory, "/", Name, ".hex"});
+      $display("%s: no vectors in %s", Name, {directory, "/", File, ".hex"});
       errors_o = 1;
       finished = 1'b1;
     end
@@ -107,11 +116,13 @@ module tb_cordic_case #(
 
   ckd_cordic #(
       .Width (Width),
-      .Rotate(Rotate)
+      .Rotate(Rotate),
+      .Folded(Folded)
   ) u_dut (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
       .en_i   (enable),
+      .flush_i(flush),
       .valid_i(valid_in),
       .x_i    (valid_in ? current.x : junk[Width-1:0]),
       .y_i    (valid_in ? current.y : junk[2*Width-1:Width]),
@@ -125,6 +136,21 @@ module tb_cordic_case #(
 
   assign result = {x_result, y_result, z_result};
 
+  // Depth 0 is an operand at the input, depth d one in valid stage d - 1, or in step d - 1
+  // of the folded CORDIC, which takes an operand only while it is free.
+  if (Folded) begin : g_folded_depth
+    for (genvar step = 0; step < Latency - 1; step++) begin : g_step
+      assign occupied[step+1] = u_dut.g_folded.busy_q && (u_dut.g_folded.step_q == step);
+    end
+    assign occupied[Latency] = u_dut.g_folded.done_q;
+    assign valid_in = valid_want && !u_dut.g_folded.busy_q;
+  end else begin : g_pipeline_depth
+    assign occupied[Latency:1] = u_dut.g_pipeline.valid_q;
+    assign valid_in = valid_want;
+  end
+
+  assign occupied[0] = enable && valid_in;
+
   always @(posedge clk_i) begin
     if (loaded && !finished) begin
       cycle <= cycle + 1;
@@ -134,7 +160,16 @@ module tb_cordic_case #(
         end
         errors_o <= errors_o + 1;
       end
-      if (rst_n && enable) begin
+      if (rst_n && flush) begin
+        // a flush drops what is in flight, which is sent again
+        for (int depth = 0; depth < Depths; depth++) begin
+          if (occupied[depth]) flushes[depth] <= flushes[depth] + 1;
+        end
+        if (pending.size() != 0) begin
+          index <= pending[0].index;
+        end
+        pending.delete();
+      end else if (rst_n && enable) begin
         edges <= edges + 1;
         if (valid_out) begin
           if (pending.size() == 0) begin
@@ -172,16 +207,28 @@ module tb_cordic_case #(
         pending.delete();
       end
       enable <= ($urandom_range(7) != 0);
-      valid_in <= ($urandom_range(3) != 0);
+      flush <= ($urandom_range(31) == 0);
+      valid_want <= ($urandom_range(3) != 0);
       junk <= {$urandom(), $urandom()};
     end
   end
 
   always @(posedge clk_i) begin
     if (finished && !done_o) begin
-      done_o <= 1'b1;
-      $display("%s %s: %0d vectors, %0d mismatches", (errors_o == 0) ? "PASS" : "FAIL", Name,
-               checked, errors_o);
+      automatic int unsigned missed = 0;
+      automatic string counts = "";
+      for (int depth = 0; depth < Depths; depth++) begin
+        counts = $sformatf("%s %0d", counts, flushes[depth]);
+        if (flushes[depth] == 0) begin
+          $display("%s: no flush with an operand at depth %0d", Name, depth);
+          missed++;
+        end
+      end
+      done_o   <= 1'b1;
+      errors_o <= errors_o + missed;
+      $display("%s %s: %0d vectors, %0d mismatches, flushes by depth%s",
+               (errors_o + missed == 0) ? "PASS" : "FAIL", Name, checked, errors_o + missed,
+               counts);
     end
   end
 
