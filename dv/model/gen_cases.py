@@ -39,7 +39,8 @@ def make_job(fields, defaults):
     layer_fields = merged.pop("layers", [{}])
     job = descriptor.Job()
     for key, value in merged.items():
-        if key in ("channel", "antenna_offsets", "grid", "grid_prb", "grid_seed"):
+        if key in ("channel", "antenna_offsets", "grid", "grid_prb", "grid_seed",
+                   "reserved_ones"):
             continue
         if not hasattr(job, key):
             raise KeyError(f"unknown job field {key}")
@@ -94,13 +95,15 @@ def place_job(job, merged, grids, llrs):
                         for s in range(descriptor.MAX_STREAMS)]
 
 
-def write_sequences(memory, job, seqs, seed):
+def write_sequences(memory, job, merged, seqs, seed):
     """Place the DMRS sequence image of a DFT-s-OFDM job; returns the sequence values."""
     count = len(layout.build(job).dmrs_symbols())
     images = channel.sequence_image(job, count, seed)
-    stride = 4 * 6 * job.prb_count + 4
-    job.seq_stride = stride
-    job.seq_base = seqs.take(stride * count) + 4
+    if "seq_stride" not in merged:
+        job.seq_stride = 4 * 6 * job.prb_count + 4
+    if "seq_base" not in merged:
+        job.seq_base = seqs.take(job.seq_stride * count) + 4
+    stride = job.seq_stride
     for number, values in enumerate(images):
         memory.write_i16(job.seq_base + number * stride, values)
     return channel.sequence_values(images)
@@ -142,6 +145,21 @@ def write_grid(memory, job, merged, seed, sequences=None):
             values[1::2] = gq[a, l, first:first + count]
             memory.write_i16(job.grid_base[a] + l * job.symbol_stride + 48 * job.prb_start,
                              values)
+
+
+def reserved_bits():
+    """Every descriptor bit that no field uses, as an integer over the 256 bytes."""
+    used = 0
+    for name, (offset, width) in descriptor._DESC_MAP.items():
+        if name != "layers":
+            used |= ((1 << width) - 1) << offset
+    layer_used = 0
+    for offset, width in descriptor._LAYER_MAP.values():
+        layer_used |= ((1 << width) - 1) << offset
+    layers = descriptor._DESC_MAP["layers"][0]
+    for index in range(descriptor.MAX_LAYERS):
+        used |= layer_used << (layers + 64 * index)
+    return ((1 << (8 * descriptor.DESC_BYTES)) - 1) & ~used
 
 
 def expand_sweeps(definition):
@@ -186,10 +204,14 @@ def build_case(definition):
         if descriptor.validate(job) == descriptor.ERR_NONE:
             sequences = None
             if job.dfts:
-                sequences = write_sequences(memory, job, seqs, seed * 1000 + index)
+                sequences = write_sequences(memory, job, merged, seqs, seed * 1000 + index)
             write_grid(memory, job, merged, seed * 1000 + index, sequences)
         slot = index % (1 << dring_log2)
-        memory.write(dring_base + slot * descriptor.DESC_BYTES, descriptor.pack(job))
+        packed = descriptor.pack(job)
+        if merged.get("reserved_ones"):
+            packed = (int.from_bytes(packed, "little") | reserved_bits()).to_bytes(
+                descriptor.DESC_BYTES, "little")
+        memory.write(dring_base + slot * descriptor.DESC_BYTES, packed)
         jobs.append(job)
     if len(jobs) > (1 << dring_log2):
         raise ValueError("more jobs than ring entries")
