@@ -46,6 +46,7 @@ CASE_TESTS = [
     ("prb_position", "prb_position", "prb_position_24", None, [1]),
     ("held_beat_job_end", "held_beat_job_end", "held_beat", None, [1, 2, 58]),
     ("held_beat_abort", "held_beat_abort", "held_beat", None, [1, 2]),
+    ("irq_wrap", "irq_wrap", "irq_wrap_jobs", None, [1, 2]),
 ]
 
 # cycle limits per job from the use cases, checked against the record's job_cycles
