@@ -42,6 +42,7 @@ class ChannelConfig:
     cfo_hz: List[float] = field(default_factory=lambda: [0.0] * 4)
     amplitude: float = 2048.0
     grid: str = "signal"
+    interference_db: Optional[float] = None
 
     @staticmethod
     def from_dict(d):
@@ -166,6 +167,13 @@ def receive(job, cfg, seed, sequences=None):
     if cfg.snr_db is not None:
         sigma = np.sqrt(10 ** (-cfg.snr_db / 10) / 2)
         y = y + sigma * (rng.standard_normal(y.shape) + 1j * rng.standard_normal(y.shape))
+    if cfg.interference_db is not None:
+        # one interferer with a flat spatial signature and Gaussian symbols on every RE
+        gain = 10 ** (cfg.interference_db / 20) / np.sqrt(2)
+        signature = gain * (rng.standard_normal(y.shape[0]) + 1j * rng.standard_normal(y.shape[0]))
+        symbols = (rng.standard_normal(y.shape[1:])
+                   + 1j * rng.standard_normal(y.shape[1:])) / np.sqrt(2)
+        y = y + signature[:, None, None] * symbols[None]
     return y * cfg.amplitude, bits, h, phase
 
 
