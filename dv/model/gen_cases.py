@@ -219,8 +219,12 @@ def build_case(definition):
             cring_base < dring_base + (descriptor.DESC_BYTES << dring_log2):
         raise ValueError("the descriptor ring and the completion ring overlap")
     slot_ready = definition.get("slot_ready", max(j.slot_seq for j in jobs))
+    # "fir_taps" maps a bank to seven taps that every set of that bank takes
+    banks = model.coefficient_banks()
+    for bank, taps in definition.get("fir_taps", {}).items():
+        banks[int(bank)] = np.tile(np.asarray(taps, dtype=np.int64), (banks[int(bank)].shape[0], 1))
     config = model.Config(dring_base, dring_log2, cring_base, cring_log2, len(jobs), slot_ready,
-                          model.coefficient_writes(model.coefficient_banks()))
+                          model.coefficient_writes(banks))
     return memory, config, seed
 
 
