@@ -17,7 +17,7 @@ logic [31:0] polled_counter[NumUnits];
 
 function automatic bit slot_done_written();
   for (int i = 0; i < mem.record_order.size() && i < wrap_descs.size(); i++)
-    if (wrap_descs[i].end_of_slot) return 1;
+  if (wrap_descs[i].end_of_slot) return 1;
   return 0;
 endfunction
 
@@ -26,8 +26,8 @@ task automatic watch_masked_irq();
   while (irq_watch) begin
     @(posedge clk);
     if (irq_watch && irq && !slot_done_written()) begin
-      fail($sformatf("irq_o high with %0d records written and no SLOT_DONE record",
-                     mem.record_order.size()));
+      fail($sformatf(
+           "irq_o high with %0d records written and no SLOT_DONE record", mem.record_order.size()));
       break;
     end
   end
@@ -51,11 +51,11 @@ task automatic poll_registers(int submitted, longint unsigned last_submit);
   // interrupt status and line
   reg_read(RegIrqStatus, irq_status);
   if (irq_before && (irq_status & fw_irq_enable) == 0)
-    fail($sformatf("irq_o high before a read of IRQ_STATUS %h with IRQ_ENABLE %h", irq_status,
-                   fw_irq_enable));
+    fail($sformatf(
+         "irq_o high before a read of IRQ_STATUS %h with IRQ_ENABLE %h", irq_status, fw_irq_enable
+         ));
   if ((polled_irq_status & ~irq_status) != 0)
-    fail($sformatf("IRQ_STATUS %h lost bits of %h without a clear", irq_status,
-                   polled_irq_status));
+    fail($sformatf("IRQ_STATUS %h lost bits of %h without a clear", irq_status, polled_irq_status));
   polled_irq_status = irq_status;
   if ((irq_status & fw_irq_enable) != 0) begin
     wait_cycles(2);
@@ -78,16 +78,29 @@ task automatic poll_registers(int submitted, longint unsigned last_submit);
   reg_read(RegCringProd, value);
   written = (int'(value) - fw_cring_cons + fw_cring_size) % fw_cring_size;
   if (written > outstanding)
-    fail($sformatf("CRING_PROD %0d is %0d records ahead with %0d jobs without a record", value,
-                   written, outstanding));
+    fail($sformatf(
+         "CRING_PROD %0d is %0d records ahead with %0d jobs without a record",
+         value,
+         written,
+         outstanding
+         ));
   reg_read(RegDringCons, value);
   unfetched = (fw_dring_prod - int'(value) + fw_dring_size) % fw_dring_size;
   if (unfetched + written > outstanding)
-    fail($sformatf("DRING_CONS %0d leaves %0d unfetched, with %0d records and %0d jobs open", value,
-                   unfetched, written, outstanding));
+    fail($sformatf(
+         "DRING_CONS %0d leaves %0d unfetched, with %0d records and %0d jobs open",
+         value,
+         unfetched,
+         written,
+         outstanding
+         ));
   if (status[StatusIdleBit] && settled && (written != outstanding || unfetched != 0))
-    fail($sformatf("STATUS.IDLE with %0d of %0d open jobs recorded and %0d unfetched", written,
-                   outstanding, unfetched));
+    fail($sformatf(
+         "STATUS.IDLE with %0d of %0d open jobs recorded and %0d unfetched",
+         written,
+         outstanding,
+         unfetched
+         ));
   reg_expect(RegId, IdValue, '1, "ID while jobs run");
 
   // the unit counter first, so that the ckd_cmd count read after it is never below it
@@ -138,8 +151,10 @@ task automatic test_irq_wrap();
     causes |= causes_of(wrap_descs[j], active_case.records[j].status);
   end
   if (active_case.jobs < 2 ** (WrapRingLog2 + 1) - 1 || causes != JobCauses) begin
-    fail($sformatf("%s must wrap a ring of %0d twice and raise every job cause", case_folder,
-                   2 ** WrapRingLog2));
+    fail(
+        $sformatf(
+        "%s must wrap a ring of %0d twice and raise every job cause", case_folder, 2 ** WrapRingLog2
+        ));
     return;
   end
 
@@ -147,8 +162,7 @@ task automatic test_irq_wrap();
   mem.clear_tracking();
   foreach (active_case.regions[r]) mem.regions.push_back(active_case.regions[r]);
   mem.check_writes = 1;
-  foreach (active_case.records[j])
-    mem.job_may_touch[j] = active_case.records[j].status == StatusOk;
+  foreach (active_case.records[j]) mem.job_may_touch[j] = active_case.records[j].status == StatusOk;
   foreach (active_case.records[j]) if (mem.job_may_touch[j]) add_grid_windows(j);
   mem.grid_windows_any_job = 1;
   mem.check_grid_reads = 1;
