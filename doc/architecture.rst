@@ -865,14 +865,10 @@ each unit top checks the flag against these flip-flops.
      - an RE is in the pipeline or output buffer, or the report is prepared,
        computed or offered
 
-A flush does not stop the folded CORDIC of ckd_fint_slope. ckd_fint stays
-busy until the angle ends, at most 8 cycles, so its gate stays open and the
-angle never carries into the next job. The pipelined CORDIC of ckd_tint_cfo
-and the reciprocal of ckd_cov have no flush. Samples in them at a flush leave
-in the flush's tail or after the next job opens the gate, and are dropped,
-because ckd_tint_cfo takes CORDIC results only through its own flushed slots
-and ckd_cov takes reciprocal results only in its finish step. These samples
-do not count as work, so every unit is idle outside the run window.
+The CORDIC and reciprocal leaves take the flush of their unit, which clears
+their valid bits while their data stages keep their values. A flush therefore
+ends every angle and reciprocal in flight, no result of a flushed job leaves a
+leaf, and every unit is idle outside the run window.
 
 Timing
 ------

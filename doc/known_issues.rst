@@ -95,11 +95,6 @@ Missed targets
 Weaknesses
 ----------
 
-* ckd_cordic and ckd_recip have no flush, so samples in them at a flush
-  come out later. ckd_tint_cfo and ckd_cov drop them. In ckd_wgt_ldl,
-  ckd_wgt_out and ckd_llr_report the stale samples leave ahead of the next
-  job's, whose results are read at fixed steps. That this is harmless there
-  rests on reading the code, and no assertion covers it.
 * The held-beat tests never hold the grid read address channel, so the
   "pass 1" abort point of ``held_beat_abort`` can land after pass 2 bursts
   have been requested.
@@ -124,6 +119,10 @@ Weaknesses
   and the C++ is built at -O0, and the runs are slow.
 * Mutant m17 survives and is waived. Its equivalence rests on a written
   argument, because a SymbiYosys miter did not finish within 15 minutes.
+* Mutant m67 survives and is waived. It drops the CORDIC busy term from the
+  idle output of ckd_fint_slope, and since the flush clears the CORDIC that
+  term is implied by the solve flag. The equivalence rests on reading the
+  code.
 * The ``dmrs_jump`` proof checks start offsets below 64, the ``w_behind_aw``
   property of ckd_dma_write is bounded at depth 14, and "every LLR byte
   written at least once" is checked in simulation only.
@@ -174,8 +173,6 @@ Weaknesses
 * Two functional cover bins cannot be hit, an abort in the weight solves
   while ckd_llr is gated, alone and with a read burst in flight, because
   ckd_llr opens with ckd_wgt. They are waived.
-* The top-level cases run 33 of the 53 valid DFT-s-OFDM sizes. The ckd_tdec
-  bench runs all 53.
 * Verilator 5.052 counts no taken arm of an ``if`` whose body is a
   ``return`` in a function, so the branch figures of the units that write
   clamps that way read lower than what the tests reach.
@@ -188,3 +185,12 @@ Weaknesses
   latency and no backpressure only.
 * With the default ring bases a model case holds at most 255 jobs, because
   the completion ring starts 64 KB above the descriptor ring.
+* Ring wrap-around with jobs that run is tested only by ``irq_wrap``,
+  because a model case cannot hold more jobs than ring entries.
+* The case channel has one flat rank-one interferer and no
+  frequency-selective one, and a case gives one FIR tap set per bank.
+* The functional cover groups have no bins for dmrs_scale, diag_load, the
+  address range, the layer order of a stream or the IRQ_ENABLE mask.
+* ``irq_wrap`` checks STATUS.IDLE only 64 cycles or more after a doorbell,
+  because the interface chapter gives no bound from a DRING_PROD write to the
+  descriptor fetch.
