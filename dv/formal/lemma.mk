@@ -25,7 +25,7 @@ $(BUILD)/$(NAME)_cut.il: fv_$(NAME).sv fv_$(NAME)_lemma.sv ../fv_claim.sv ../fv_
   ../top/fv_fifo_inv*.sv ../top/fv_skid_inv*.sv cut.ys ../top/cone.ys $(RTL)
 	@mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/$(NAME)_elab.log -p "\
-	  read_slang -D SYNTHESIS -F $(ROOT)/rtl/ckd_top.f -F $(ROOT)/dv/macros/macros.f \
+	  read_slang -D SYNTHESIS -D FORMAL -F $(ROOT)/rtl/ckd_top.f -F $(ROOT)/dv/macros/macros.f \
 	    fv_$(NAME).sv fv_$(NAME)_lemma.sv ../fv_claim.sv ../fv_start_in_reset.sv \
 	    ../top/fv_fifo_inv.sv ../top/fv_fifo_inv_bind.sv ../top/fv_skid_inv.sv ../top/fv_skid_inv_bind.sv --top fv_$(NAME); \
 	  hierarchy -top fv_$(NAME); proc; flatten; opt_clean; \

@@ -20,7 +20,7 @@ module fv_fint_lemma
     input logic  chan_ready_i,
     input chan_t chan_i,
     input logic  idle_i,
-    input logic  angle_only_i
+    input logic  slope_angle_only_i
 );
 
   // idle in the last cycle, with neither input offered
@@ -97,7 +97,7 @@ module fv_fint_lemma
 
   always_ff @(posedge clk_i) begin
     job_past_q <= job;
-    job_used_q <= rst_ni && ((!idle_i && !angle_only_i) || ls_valid_i || resid_valid_i);
+    job_used_q <= rst_ni && ((!idle_i && !slope_angle_only_i) || ls_valid_i || resid_valid_i);
   end
 
   fv_claim #(

@@ -121,7 +121,7 @@ HARNESS := $(wildcard *.sv)
 $(MODELS:%=$(BUILD)/%.il): $(BUILD)/%.il: $(HARNESS) $(RTL) declock_memory.py Makefile
 	@mkdir -p $(BUILD)
 	cd $(ROOT)/rtl && yosys -q -l $(BUILD)/$*_elab.log -p "\
-	  read_slang -D SYNTHESIS -F ckd_top.f -F ../dv/macros/macros.f \
+	  read_slang -D SYNTHESIS -D FORMAL -F ckd_top.f -F ../dv/macros/macros.f \
 	    $(addprefix $(CURDIR)/,$(SOURCES) $($*_SOURCES)) --top fv_top $($*_PARAMS); \
 	  hierarchy -top fv_top; proc; flatten; opt_clean; formalff -declockgate; opt_clean; \
 	  write_rtlil $(BUILD)/$*_gated.il"

@@ -10,17 +10,6 @@ module fv_gate_inv
   // sequencer phases
   localparam logic [3:0] SeqLoad = 4'd1;
 
-  // ckd_fint empty but for the angle that its slope cordic ends after a flush
-  logic fint_angle_only;
-
-  assign fint_angle_only = !u_fint.ls_head_valid && !u_fint.issuing_q &&
-      (u_fint.zero_left_q == '0) && !u_fint.product_valid_q && (u_fint.tree_valid_q == '0) &&
-      u_fint.ramp_idle && !u_fint.chan_valid_q && u_fint.resid_idle &&
-      !u_fint.u_slope.term_valid_q && !u_fint.u_slope.sum_valid_q && !u_fint.u_slope.end_sum_q &&
-      !u_fint.u_slope.reading_q && !u_fint.u_slope.norm1_valid_q &&
-      !u_fint.u_slope.norm2_valid_q && !u_fint.u_slope.solving_q &&
-      !u_fint.u_slope.scale_valid_q && !u_fint.u_slope.slope_valid_q;
-
   logic run_window;
   logic est_done;
   logic solve_done;
@@ -169,7 +158,7 @@ module fv_gate_inv
       // every unit is empty outside the run window
       dmrs_idle_outside : assert (run_window || unit_idle_i[UnitDmrs]);
       ls_idle_outside : assert (run_window || unit_idle_i[UnitLs]);
-      fint_idle_outside : assert (run_window || unit_idle_i[UnitFint] || fint_angle_only);
+      fint_idle_outside : assert (run_window || unit_idle_i[UnitFint] || u_fint.slope_angle_only);
       tint_idle_outside : assert (run_window || unit_idle_i[UnitTint]);
       cov_idle_outside : assert (run_window || unit_idle_i[UnitCov]);
       wgt_idle_outside : assert (run_window || unit_idle_i[UnitWgt]);

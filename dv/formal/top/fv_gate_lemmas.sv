@@ -23,27 +23,22 @@ bind ckd_top fv_ls_lemma #(
 bind ckd_top fv_fint_lemma #(
     .Assume(1'b1)
 ) u_fv_fint_lemma (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .flush_i          (u_fint.flush_i),
-    .job_i            (job),
-    .ls_valid_i       (ls_valid),
-    .ls_ready_i       (ls_ready),
-    .ls_i             (ls),
-    .resid_valid_i    (resid_valid),
-    .slope_valid_i    (slope_valid),
-    .slope_ready_i    (slope_ready),
-    .resid_est_valid_i(resid_est_valid),
-    .chan_valid_i     (chan_valid),
-    .chan_ready_i     (chan_ready),
-    .chan_i           (chan),
-    .idle_i           (unit_idle[UnitFint]),
-    .angle_only_i     (!u_fint.ls_head_valid && !u_fint.issuing_q && (u_fint.zero_left_q == '0) &&
-          !u_fint.product_valid_q && (u_fint.tree_valid_q == '0) && u_fint.ramp_idle && !u_fint.chan_valid_q &&
-          u_fint.resid_idle && !u_fint.u_slope.term_valid_q && !u_fint.u_slope.sum_valid_q &&
-          !u_fint.u_slope.end_sum_q && !u_fint.u_slope.reading_q && !u_fint.u_slope.norm1_valid_q &&
-          !u_fint.u_slope.norm2_valid_q && !u_fint.u_slope.solving_q && !u_fint.u_slope.scale_valid_q &&
-          !u_fint.u_slope.slope_valid_q)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .flush_i           (u_fint.flush_i),
+    .job_i             (job),
+    .ls_valid_i        (ls_valid),
+    .ls_ready_i        (ls_ready),
+    .ls_i              (ls),
+    .resid_valid_i     (resid_valid),
+    .slope_valid_i     (slope_valid),
+    .slope_ready_i     (slope_ready),
+    .resid_est_valid_i (resid_est_valid),
+    .chan_valid_i      (chan_valid),
+    .chan_ready_i      (chan_ready),
+    .chan_i            (chan),
+    .idle_i            (unit_idle[UnitFint]),
+    .slope_angle_only_i(u_fint.slope_angle_only)
 );
 bind ckd_top fv_dmrs_lemma #(
     .Assume(1'b1)
