@@ -85,11 +85,11 @@ def check_failure(text, follow=True):
 
 
 EQY_CONFIG = """[gold]
-read_slang -D SYNTHESIS -F {gold}/rtl/ckd_top.f --top {top}
+read_slang -D SYNTHESIS -F {gold} --top {top}
 prep -top {top}
 
 [gate]
-read_slang -D SYNTHESIS -F {gate}/rtl/ckd_top.f --top {top}
+read_slang -D SYNTHESIS -F {gate} --top {top}
 prep -top {top}
 
 [strategy sat]
@@ -104,21 +104,34 @@ engine smtbmc bitwuzla
 """
 
 
-def prove_equivalent(row, work, out, timeout):
+def eqy_file_lists(row_id, out):
+    # slang splits an option value at commas, so eqy runs in the output folder and reads both
+    # file lists by paths relative to it, which hold a comma only if the checkout's path does
+    gold = os.path.relpath(ROOT / "rtl" / "ckd_top.f", out)
+    gate = os.path.relpath(out / row_id / "rtl" / "ckd_top.f", out)
+    return gold, gate
+
+
+def prove_equivalent(row, out, timeout):
     # one module per file, so the file names the module that eqy compares
     top = Path(row["file"]).stem
+    gold, gate = eqy_file_lists(row["id"], out)
     config = out / f"{row['id']}.eqy"
-    config.write_text(EQY_CONFIG.format(gold=ROOT, gate=work, top=top))
+    config.write_text(EQY_CONFIG.format(gold=gold, gate=gate, top=top))
     log = out / f"{row['id']}.log"
     with log.open("a") as handle:
         handle.write(f"$ eqy {config}\n")
         handle.flush()
         try:
-            result = subprocess.run(["eqy", "-f", "-d", str(out / f"{row['id']}_eqy"), str(config)],
+            result = subprocess.run(["eqy", "-f", "-d", f"{row['id']}_eqy", config.name], cwd=out,
                                     stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
         except subprocess.TimeoutExpired:
             return None
-    return result.returncode == 0 and "DONE (PASS" in log.read_text()
+    # eqy that stops before its summary line, on a read error for one, has decided nothing
+    text = log.read_text()
+    if result.returncode == 0 and "DONE (PASS" in text:
+        return "equivalent"
+    return "survived" if "DONE (" in text else "error"
 
 
 def run_row(row, out, timeout, proof_timeout):
@@ -159,12 +172,13 @@ def run_row(row, out, timeout, proof_timeout):
     if status == 0:
         if row.get("proof") != "eqy":
             return row, "survived", str(line), elapsed, ""
-        proved = prove_equivalent(row, work, out, proof_timeout)
+        proved = prove_equivalent(row, out, proof_timeout)
         elapsed = time.monotonic() - start
         if proved is None:
             return row, "undecided", str(line), elapsed, ""
-        return row, ("equivalent" if proved else "survived"), str(line), elapsed, \
-            ("eqy proved the copy equivalent" if proved else "")
+        evidence = {"equivalent": "eqy proved the copy equivalent",
+                    "error": "eqy ended without a result"}.get(proved, "")
+        return row, proved, str(line), elapsed, evidence
     evidence = check_failure(log.read_text()[built:])
     return row, ("killed" if evidence else "no-check"), str(line), elapsed, evidence
 
@@ -192,6 +206,12 @@ def main():
         ids = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in ids]
     args.out = args.out.resolve()
+    for row in rows:
+        for path in eqy_file_lists(row["id"], args.out) if row.get("proof") == "eqy" else []:
+            if "," in path:
+                print(f"{row['id']}: slang would split the file list {path} at its comma; "
+                      f"give an --out folder inside the checkout")
+                return 1
     args.out.mkdir(parents=True, exist_ok=True)
     venv = ROOT / "build" / "pyenv" / "bin" / "python"
     if "PYTHON" not in os.environ and venv.exists():
