@@ -1,6 +1,5 @@
 ROOT := $(abspath ../../..)
 NAME := fint
-# ends and slope are undecided at their limits, so only prove and cover run by default
-TASKS ?= prove cover
+TASKS ?= prove ends slope cover
 
 include ../lemma.mk

@@ -65,10 +65,13 @@ module fv_fint_lemma
     end
   end
 
-  // job fields that the unit copies, held from a cycle in which it is busy or offered an input
-  // to the next; the filter coefficients are left out, because the bank is copied while the
-  // job runs and steers no control, and so is a slope angle that ends alone after a flush,
-  // because its result is dropped
+  // index of the next pilot of the open position, zero between positions
+  logic [PilotIndexWidth-1:0] next_index_q = '0;
+
+  // job fields that the unit copies, held from a cycle in which it is busy, is offered an input
+  // or has a position open to the next; the filter coefficients are left out, because the bank
+  // is copied while the job runs and steers no control, and so is a slope angle that ends alone
+  // after a flush, because its result is dropped
   typedef struct packed {
     prb_t prb_start;
     prb_t prb_count;
@@ -97,7 +100,8 @@ module fv_fint_lemma
 
   always_ff @(posedge clk_i) begin
     job_past_q <= job;
-    job_used_q <= rst_ni && ((!idle_i && !slope_angle_only_i) || ls_valid_i || resid_valid_i);
+    job_used_q <= rst_ni && ((!idle_i && !slope_angle_only_i) || ls_valid_i || resid_valid_i ||
+        (next_index_q != '0));
   end
 
   fv_claim #(
@@ -110,7 +114,6 @@ module fv_fint_lemma
 
   // pilots of an estimation pass, in index order and of one pass per position, the position
   // ending at its last pilot, and no pilot of the first pass after its last one
-  logic [PilotIndexWidth-1:0] next_index_q = '0;
   pass_e position_pass_q;
   logic [PilotIndexWidth-1:0] pilots;
 
