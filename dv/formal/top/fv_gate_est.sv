@@ -57,6 +57,9 @@ module fv_gate_est
       // ckd_fint takes no pilot after the last one
       no_ls_after_end : assert (!u_fv_fint_lemma.late_q);
 
+      // every run ends in a flush, so no position of ckd_fint is open outside one
+      fint_position_in_run : assert (run_window || (u_fv_fint_lemma.next_index_q == '0));
+
       // the solves end after estimation
       solve_after_est : assert (!(run_window && u_cmd.u_seq.solve_done_q) || u_cmd.u_seq.est_done_q);
 
