@@ -67,12 +67,6 @@ Missed targets
 * Size and leakage budget. ``make synth`` gives 1,549,393 cells and macros
   and 90,433 flip-flops, against the architecture's budget of 1.2 million and
   80,000. The synthesis chapter gives the figures by unit.
-* ``make pnr`` of ckd_dmrs has no routed figure. With the present constraints
-  it meets setup, hold and the reset checks after clock tree synthesis, with
-  no hold buffer, and its detailed routing was not run, because it could not
-  run alone on the build machine before the final test run. Earlier runs
-  under the previous input constraints, with 5,259 hold buffers, were stopped
-  for memory or time in detailed routing.
 * ``make synth`` of ``ckd_top`` was not run on the present RTL, because the
   layout runs held the build machine's memory. The size and timing figures
   of the whole block are those of the RTL before the idle terms of ckd_cov

@@ -410,9 +410,7 @@ The figures below come from ``make pnr`` runs of the present RTL and
 constraints at 2.78 ns, as printed by ``make pnr-report-<unit>``. The slacks
 are those of the data pins, and the reset checks are those from ``rst_ni`` to
 the asynchronous set and clear pins. Cells are standard cells without fill,
-tap and decap cells. ckd_cmd is routed. ckd_dmrs has been taken through clock
-tree synthesis and global routing, and its detailed routing has not been run
-with the present constraints (see the known issues).
+tap and decap cells. Both units are routed.
 
 .. list-table:: Units after layout (``make pnr``)
    :header-rows: 1
@@ -423,28 +421,28 @@ with the present constraints (see the known issues).
      - ckd_dmrs
    * - Stage of the figures
      - routed (``6_finish_timing.rpt``)
-     - clock tree synthesis (``PNR_STAGE=cts``)
+     - routed (``6_finish_timing.rpt``)
    * - Setup WNS at WC
      - 517.1 ps
-     - 1,064.8 ps
+     - 1,018.7 ps
    * - Setup TNS at WC
      - 0.0 ps
      - 0.0 ps
    * - Hold WNS at BC
      - 9.3 ps
-     - 33.6 ps
+     - 17.6 ps
    * - Reset recovery at WC (BC)
      - 1,423.1 ps (1,661.3 ps)
-     - 1,539.8 ps (1,717.3 ps)
+     - 1,542.2 ps (1,723.4 ps)
    * - Reset removal at BC (WC)
      - 69.0 ps (74.3 ps)
-     - 37.3 ps (30.5 ps)
+     - 45.7 ps (38.7 ps)
    * - Hold buffers added after clock tree synthesis
      - none
      - none
    * - Router DRC violations
      - 0, and no antenna violation
-     - not routed
+     - 0, and no antenna violation
    * - Utilization of the core
      - 42.1% of 20,192.7 µm²
      - 40.3% of 20,570.4 µm²
@@ -456,12 +454,16 @@ with the present constraints (see the known issues).
      - 2, 5,586.0 µm²
    * - Total power at WC (BC)
      - 7.87 mW (10.50 mW)
-     - 5.17 mW (7.15 mW)
+     - 5.13 mW (6.91 mW)
    * - Wall time and peak memory of the run
      - 2 h 5 min, 15.2 GB
-     - not measured to the end
+     - 2 h 12 min, 10.4 GB
 
 The worst setup path of ckd_cmd runs from ``unit_idle_i[1]`` to ``clk_en_o[1]``,
 an input-to-output path that spends the input and the output delay. Its
-detailed routing converged in five iterations and peaked at 15.2 GB. The run
-used six threads (``PNR_CORES=6``) on a machine shared with other builds.
+detailed routing converged in five iterations and peaked at 15.2 GB. The
+worst setup path of ckd_dmrs runs from the job input into the Gold sequence
+lanes, and its worst hold path from the sequence fill input into a sequence
+bank macro. Its detailed routing converged in four iterations and peaked at
+10.4 GB. Both runs used six threads (``PNR_CORES=6``) on a machine shared with
+other builds.

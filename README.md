@@ -140,4 +140,4 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,549,393 cells and macros, 90,433 flip-flops, not yet measured on the present RTL (known issues) | `make synth` |
 | Setup and hold at 2.78 ns before placement | met, worst setup slack 808.2 ps, worst hold slack 40.3 ps, not yet measured on the present RTL | `make synth` |
 | ckd_cmd layout at 2.78 ns, routed | setup WNS 517.1 ps (WC), hold WNS 9.3 ps (BC), reset recovery 1,423.1 ps (WC) and removal 69.0 ps (BC), 0 router DRC violations, 2 h 5 min at 15.2 GB peak | `make pnr`, ckd_cmd |
-| ckd_dmrs layout at 2.78 ns after clock tree synthesis | setup WNS 1,064.8 ps (WC), hold WNS 33.6 ps (BC), reset recovery 1,539.8 ps (WC) and removal 37.3 ps (BC), no hold buffers; detailed routing not run | `make pnr`, ckd_dmrs |
+| ckd_dmrs layout at 2.78 ns, routed | setup WNS 1,018.7 ps (WC), hold WNS 17.6 ps (BC), reset recovery 1,542.2 ps (WC) and removal 45.7 ps (BC), 0 router DRC violations, 2 h 12 min at 10.4 GB peak | `make pnr`, ckd_dmrs |
