@@ -28,10 +28,11 @@ Failing tests
 
   * pilot. No lemma gives ckd_dmrs pilots and ckd_dma_gather grid entries
     equal counts per command.
-  * slope. ``fint_slope_once`` is undecided at its limit, and its unit proof
-    rests on the pilot order rule of ckd_fint, which no proof discharges.
-  * chan. ``fint_est_ends`` is undecided at its limit and rests on the same
-    order rule. The job half of its input rules is proven at the top.
+  * slope. ``fint_slope_once`` is proven on ckd_fint alone, but rests on the
+    pilot order rule of ckd_fint, which no proof discharges.
+  * chan. ``fint_est_ends`` is proven on ckd_fint alone and rests on the same
+    order rule. The job rule, open positions included, is proven at the top
+    by est_chain.
   * The pilot order rule of ckd_fint is open at the top, because it needs the
     LS stream of ckd_ls in index and pass order, which needs the grid order
     of ckd_dma_gather.

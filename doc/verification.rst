@@ -171,8 +171,8 @@ depth fails, and a bounded proof states its depth.
 the top-level tasks gate_inv and est_chain without the est_chain witness
 covers. ``make formal`` runs the default tasks of every folder, which adds
 gate_rest, est_order, the four witness covers, the gate proof and the
-completion bound. The light job tasks, the ``phase`` task, est_lemmas and the
-``ends`` and ``slope`` tasks of ``fint`` run only when named. Results are
+completion bound. The light job tasks, the ``phase`` task and est_lemmas run
+only when named. Results are
 given under `Proof results`_.
 
 The top-level proofs run ckd_top as it is built, inside the harness of
@@ -547,7 +547,11 @@ Bench       Seeds         Checks beyond the common ones
 ``lib``     20261220      The cases of the leaf library chapter. The CORDIC case requires
                           ``busy_o`` to equal the inputs in flight. The reciprocal case runs
                           every input from 2^15 to 2^16 − 1 against ``leaf_ref``, which is
-                          itself checked exact at 2^15 and within 4.5 LSB of 2^31/x.
+                          itself checked exact at 2^15 and within 4.5 LSB of 2^31/x. The
+                          reciprocal and CORDIC cases (``cordic_folded16`` for the folded
+                          CORDIC) flush at random, 1 cycle in 32 whether or not the enable is
+                          high, resend what was in flight, and fail unless every depth saw a
+                          flush.
 ``cmd``     1 to 4        Aborts of a running job one cycle before, in and after its commit
                           cycle, and in the same cycle as a read error. An abort of a job whose
                           own descriptor fetch is in flight sets no status bit, is recorded
@@ -577,16 +581,21 @@ Bench       Seeds         Checks beyond the common ones
                           the generator's output.
 ``ls``      1 to 3        Every output against the fixed-point model, 24 jobs per seed.
 ``cov``     1 to 4        Every output against the fixed-point model, 24 jobs per seed, and a
-                          one-PRB build on seeds 1 and 2.
+                          one-PRB build on seeds 1 and 2. The first job that does not follow a
+                          reset is cut at each of the 6 depths of the reciprocal before its
+                          recorded run.
 ``eq``      1 to 3        Every output against the fixed-point model, 8 jobs per seed.
 ``fint``    1 to 3        Every output against the fixed-point model, 16 jobs per seed. A
                           full-rate four-position job must end its last estimate within 48 cycles of
                           an ideal unit. Job 10 of each seed is flushed while the slope CORDIC
                           is busy. The unit must not be idle while the CORDIC is busy and must
-                          be idle within 8 cycles after each job.
+                          be idle within 8 cycles after each job, and the slope CORDIC must
+                          not be busy in the cycle after a flush.
 ``tint``    1 to 4        Every output against the fixed-point model, 24 jobs per seed. In half
                           of the flushed aborts the flush waits up to 40 cycles for the CFO
-                          CORDIC to hold samples and then 0 to 3 more cycles.
+                          CORDIC to hold samples and then 0 to 3 more cycles. The first job
+                          with two or more positions is cut at each of the 9 depths of the
+                          CFO CORDIC before its recorded run.
 ``wgt``     1 to 5        Bit-exact against the fixed-point solve and within 2^-10 + 2^10 /
                           λmin(An) of a double-precision solve, 8 jobs per run. The first job of
                           seeds 1 to 3 has four layers and starts from random state, seed 4
@@ -602,13 +611,16 @@ Bench       Seeds         Checks beyond the common ones
                           weights. The flush cycle already carries the new job, so no idle cycle
                           with the old layer enables lies between. ``pair_operand_held`` checks
                           the operands of the dropped layers, and the new job's weights must be
-                          bit-exact with ``wgt_ref.py``.
+                          bit-exact with ``wgt_ref.py``. Jobs 2 and 6 of every run are cut by
+                          a flush at each of the 6 reciprocal depths (LDL, output stage and,
+                          in job 6, the segment mean) before the recorded run.
 ``llr``     1 to 3        Every LLR byte against its own reference of the LLR section of the
                           numerics chapter, 12 jobs per seed. The generator fails unless the
                           checked REs include a zero gain, a gain below 2^11, the largest SINR
                           and a gain mantissa that rounds to 4096. The stimulus holds a job
                           without data symbols, the most negative timing slope, and transfers
-                          without data inside a symbol.
+                          without data inside a symbol. Job 3 is cut at each of the 6 depths
+                          of the report's reciprocal before its recorded run.
 ``tdec``    1, 2          All 53 sizes N = 2^a·3^b·5^c up to 273, bit for bit against the
                           fixed-point model and below −55 dB of error against ``numpy.fft`` (DR-15).
 ==========  ============  ======================================================================
@@ -801,13 +813,12 @@ proof`_). The other proofs are described in the sections named in the table.
    ``dmrs_gate``            unit lemmas (1,872 cells)    abc pdr; covers to depth 40      PASS in 3 s, cover 19 s
    ``dma_grid``             unit lemmas (9,508 cells)    k-induction to depth 8;          PASS in 88 s, cover 38 s
                                                          covers to depth 40
-   ``fint`` prove, cover    unit lemmas but ends and     abc pdr, 600 s; covers to        PASS in 201 to 417 s at 0.41 GB,
-                            slope (3,252 cells)          depth 40                         cover 31 s
-   ``fint`` ends, slope     ``fint_est_ends``,           abc pdr, 1,800 s each            FAIL: undecided at pdr frames 23
-                            ``fint_slope_once``                                           and 20 (``make -C dv/formal/fint
-                                                                                          formal TASKS="ends slope"``)
-   ``fint`` ends_bmc,       the same, bounded            smtbmc yices to depth 40         PASS, no counterexample, in 1,332 s
-   slope_bmc                                                                              and 41 s
+   ``fint`` prove, cover    unit lemmas but ends and     abc pdr, 600 s; covers to        PASS in 178 s, cover 37 s
+                            slope (3,252 cells)          depth 40                         (``make -C dv/formal/fint formal``)
+   ``fint`` ends, slope     ``fint_est_ends``,           k-induction to depth 6,          PASS in 15 s and 8 s
+                            ``fint_slope_once``, under   smtbmc yices, 1,800 s each
+                            the job and pilot order
+                            rules
    ``top`` gate_inv         15 gate assertions with      k-induction to depth 6           PASS in 51 s (``make -C
                             invariants (`Gate                                             dv/formal/top formal-inv
                             property`_)                                                   INV_TASKS=gate_inv``)
@@ -816,8 +827,9 @@ proof`_). The other proofs are described in the sections named in the table.
    ``top`` est_chain        grid_est and ls              k-induction to depth 6           PASS in 150 s at 1.39 GB
                             (`Estimation streams`_)                                       (``make -C dv/formal/top
                                                                                           formal-est``)
-   ``top`` est_order        slope and chan as well       k-induction to depth 6           PASS in 41 s on two undecided
-                                                                                          lemmas, so not a proof
+   ``top`` est_order        slope and chan as well       k-induction to depth 6           PASS in 52 s, resting on the
+                                                                                          pilot order rule of ckd_fint,
+                                                                                          so not counted
    ``top`` cover_grid_est,  a grid entry taken by        abc bmc3 to depth 130            PASS, step 88 (556 s) and step 100
    cover_ls                 ckd_ls, an LS estimate                                        (515 s, 3.35 GB peak)
                             taken by ckd_fint
@@ -1022,7 +1034,7 @@ seq_fill                               proven       the sequence commands and sp
 grid_est, ls                           est_chain    the unit lemmas and the chain of
                                                     `Estimation streams`_
 slope, chan                            not proven   est_order, with two ckd_fint lemmas that
-                                                    are undecided
+                                                    rest on the open pilot order rule
 pilot, resid, resid_est                undecided    none found
 =====================================  ===========  ===========================================
 
@@ -1074,13 +1086,16 @@ Lemma                                      Proof                          Proper
 
 ``fint_est_ends`` and ``fint_slope_once`` hold only under two input rules.
 ``fint_job_held`` requires the job fields that ckd_fint copies, the filter
-coefficients excepted, to be held from one busy cycle to the next. A slope
-angle that ends alone after a flush does not count as busy, because its result
-is dropped and the next job may already be loaded. ``fint_pilots_in_order``
+coefficients excepted, to be held from one busy cycle to the next and while
+a position of pilots is open. A slope angle that ends alone
+(``slope_angle_only``, a formal-only signal of ckd_fint) does not count as
+busy, because the next job may already be loaded. ``fint_pilots_in_order``
 requires the pilots of an estimation pass in index order, first and last
 flags consistent, one pass per position, ``last_of_pass`` only with ``last``,
 and no pass 1 pilot after the last one. est_chain proves the top-level half of
-``fint_job_held``, and no proof discharges ``fint_pilots_in_order``.
+``fint_job_held``, with the invariant ``fint_position_in_run`` (no position
+open outside the run window), and no proof discharges
+``fint_pilots_in_order``.
 
 Estimation streams
 ~~~~~~~~~~~~~~~~~~
