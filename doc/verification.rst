@@ -1280,7 +1280,7 @@ Mutant table
 ------------
 
 The full table, with the old and new text of every row, is
-``dv/mutants/mutants.tsv``. It holds 59 rows, 41 control and 18 datapath.
+``dv/mutants/mutants.tsv``. It holds 68 rows, 50 control and 18 datapath.
 
 .. table:: Mutant rows by unit (``make mutants``)
 
@@ -1292,26 +1292,30 @@ The full table, with the old and new text of every row, is
    ckd_dma         6     6                           ``dv/unit/dma``
    ckd_dmrs        3     3                           ``dv/unit/dmrs``
    ckd_ls          3     3                           ``dv/unit/ls``
-   ckd_fint        9     9                           ``dv/unit/fint``
-   ckd_tint        4     3                   1       ``dv/unit/tint``
-   ckd_cov         5     4       1                   ``dv/unit/cov``
-   ckd_wgt         9     9                           ``dv/unit/wgt``
+   ckd_fint        10    9                   1       ``dv/unit/fint``
+   ckd_tint        5     4                   1       ``dv/unit/tint``
+   ckd_cov         6     5       1                   ``dv/unit/cov``
+   ckd_wgt         11    11                          ``dv/unit/wgt``
    ckd_eq          5     4       1                   ``dv/unit/eq``
    ckd_tdec        3     3                           ``dv/unit/tdec``
-   ckd_llr         5     5                           ``dv/unit/llr``
-   leaf library    1     1                           ``dv/unit/lib``
-   total           59    56      2           1
+   ckd_llr         6     6                           ``dv/unit/llr``
+   leaf library    4     4                           ``dv/unit/lib``,
+                                                     ``dv/unit/fint``
+   total           68    64      2           2
    ==============  ====  ======  ==========  ======  ==================
 
 m38 and m40 carry an ``eqy`` proof. They change a saturating compare (``>``
 to ``>=`` in ckd_cov_norm, ``<`` to ``<=`` in ckd_eq_layer). At the limit the
 clamp returns the value it was given, so no input can tell the mutant from the
-design, and eqy proves both equivalent. m17 is the only waived row. It turns
-``>>>`` into ``>>`` where ckd_tint_cfo scales the correlation down to the
-CORDIC input. The two shifts differ in the kept bits only for a value whose
-magnitude sets bit 37, and the unit's ``magnitude_fits`` assertion fails on
-that value, so a test that kills m17 also fails on the design. The waiver
-column of the table gives the full reason.
+design, and eqy proves both equivalent. m17 and m67 are waived, and the
+waiver column of the table gives the full reason of each. m17 turns ``>>>``
+into ``>>`` where ckd_tint_cfo scales the correlation down to the CORDIC
+input. The two shifts differ in the kept bits only for a value whose magnitude
+sets bit 37, and the unit's ``magnitude_fits`` assertion fails on that value,
+so a test that kills m17 also fails on the design. m67 drops the CORDIC busy
+term from the idle output of ckd_fint_slope. The CORDIC takes the unit's
+flush, and its angle starts after the solve flag is set and ends before it
+clears, so the flag already covers every busy cycle.
 
 .. table:: Rows and the commands that drew them
 
