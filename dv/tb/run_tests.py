@@ -46,7 +46,14 @@ CASE_TESTS = [
     ("prb_position", "prb_position", "prb_position_24", None, [1]),
     ("held_beat_job_end", "held_beat_job_end", "held_beat", None, [1, 2, 58]),
     ("held_beat_abort", "held_beat_abort", "held_beat", None, [1, 2]),
+    ("abort_sweep", "abort_sweep", "abort_sweep", None, [1, 2, 3]),
+    ("abort_sweep_queued", "abort_sweep_queued", "abort_sweep", None, [1, 2, 3]),
+    ("flush_sweep", "flush_sweep", "flush_sizes", None, [1, 2, 3]),
 ]
+
+# tests whose abort point count --sweep-points sets, and those whose seeds --sweep-seeds sets
+POINT_SWEEPS = {"abort_sweep", "abort_sweep_queued"}
+SEED_SWEEPS = POINT_SWEEPS | {"flush_sweep"}
 
 # cycle limits per job from the use cases, checked against the record's job_cycles
 JOB_CYCLE_LIMITS = {"full_band_uc1": 90_000}
@@ -128,6 +135,10 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--coverage", type=pathlib.Path,
                         help="folder for one coverage database per test")
+    parser.add_argument("--sweep-points", type=int,
+                        help="abort points of each abort sweep run instead of the test's default")
+    parser.add_argument("--sweep-seeds", type=int, nargs="+", metavar="SEED",
+                        help="seeds of the abort and flush sweeps instead of the listed ones")
     parser.add_argument("--init-seeds", type=int, nargs=2, metavar="SEED",
                         help="run every model case under both seeds of the random initial "
                              "values and compare the records and memory images")
@@ -161,6 +172,8 @@ def main():
             args.append(f"+MAX_JOB_CYCLES={JOB_CYCLE_LIMITS[folder.name]}")
         runs.append((f"case_{folder.name}", args))
     for name, test, first, second, seeds in CASE_TESTS:
+        if name in SEED_SWEEPS and options.sweep_seeds:
+            seeds = options.sweep_seeds
         for seed in seeds:
             args = ["+TEST=" + test, f"+CASE={options.cases / first}", f"+SEED={seed}",
                     f"+verilator+seed+{seed}"]
@@ -169,6 +182,8 @@ def main():
                 args.append(f"+CASE2={options.cases / second}")
                 jobs += case_jobs(options.cases / second) or 1
             args.append(f"+BUDGET={BASE_CYCLES + 2 * CYCLES_PER_JOB * jobs}")
+            if name in POINT_SWEEPS and options.sweep_points:
+                args.append(f"+POINTS={options.sweep_points}")
             runs.append((name if len(seeds) == 1 else f"{name}.{seed}", args))
 
     if options.only:

@@ -357,6 +357,7 @@ module tb_top;
   `include "ckd_tb_cases.svh"
   `include "ckd_tb_abort.svh"
   `include "ckd_tb_held_beat.svh"
+  `include "ckd_tb_abort_sweep.svh"
 
   // a reset synchronizer that starts at zero never gives the flops behind it a reset
   // edge, and gated flops would keep their random state, so the block runs a few cycles
@@ -416,6 +417,9 @@ module tb_top;
         "prb_position": test_prb_position();
         "held_beat_job_end": test_held_beat_job_end();
         "held_beat_abort": test_held_beat_abort();
+        "abort_sweep": test_abort_sweep(0);
+        "abort_sweep_queued": test_abort_sweep(1);
+        "flush_sweep": test_flush_sweep();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
