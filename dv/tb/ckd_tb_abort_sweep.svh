@@ -30,6 +30,7 @@ localparam longint unsigned CommitGuard = 8;
 
 // bus progress of a job, in cycles from its submit
 typedef struct {
+  longint unsigned fetch;
   longint unsigned first_grid_read;
   longint unsigned pass1_end;
   longint unsigned pass2_end;
@@ -86,12 +87,15 @@ endfunction
 
 always @(posedge clk) begin
   if (sweep_watching && rst_n) begin
-    longint unsigned now = cycle - sweep_origin;
+    longint unsigned now;
+    now = cycle - sweep_origin;
     if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id == AxiIdWidth'(ReadIdGrid)) begin
       sweep_grid_beats++;
       if (sweep_grid_beats == sweep_pass) sweep_seen.pass1_end = now;
       if (sweep_grid_beats == 2 * sweep_pass) sweep_seen.pass2_end = now;
     end
+    if (axi_req.ar_valid && axi_req.ar.id == AxiIdWidth'(ReadIdDesc) && sweep_seen.fetch == 0)
+      sweep_seen.fetch = now;
     if (axi_req.ar_valid && axi_rsp.ar_ready && axi_req.ar.id == AxiIdWidth'(ReadIdGrid) &&
         sweep_seen.first_grid_read == 0)
       sweep_seen.first_grid_read = now;
@@ -103,8 +107,8 @@ always @(posedge clk) begin
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         if (mem.in_cring(longint'(axi_req.aw.addr))) begin
           sweep_first_record = now;
-          sweep_seen.commit = sweep_last_response;
-          sweep_seen.record = now;
+          sweep_seen.commit  = sweep_last_response;
+          sweep_seen.record  = now;
         end else begin
           if (sweep_seen.first_llr_write == 0) sweep_seen.first_llr_write = now;
           sweep_seen.last_llr_write = now;
@@ -128,9 +132,9 @@ task automatic sweep_replay(int stream);
 endtask
 
 function automatic bit timeline_ok(sweep_timeline_t t);
-  return t.first_grid_read > 0 && t.pass1_end > t.first_grid_read && t.pass2_end > t.pass1_end &&
-      t.first_llr_write > t.pass2_end && t.last_llr_write >= t.first_llr_write &&
-      t.commit > t.last_llr_write && t.record > t.commit;
+  return t.fetch > 0 && t.first_grid_read > t.fetch && t.pass1_end > t.first_grid_read &&
+      t.pass2_end > t.pass1_end && t.first_llr_write > t.pass2_end &&
+      t.last_llr_write >= t.first_llr_write && t.commit > t.last_llr_write && t.record > t.commit;
 endfunction
 
 // points spread over each phase window, one per equal slice at a drawn cycle within it
@@ -142,7 +146,8 @@ function automatic void sweep_points(sweep_timeline_t t, int count, ref sweep_po
   longint unsigned detection_start = t.first_llr_write > DetectionLead ?
       t.first_llr_write - DetectionLead : 0;
 
-  low[SweepFetch] = 0;
+  // the job is queued once its descriptor fetch is issued, so no point lies before that
+  low[SweepFetch] = t.fetch + 1;
   high[SweepFetch] = t.first_grid_read;
   low[SweepPass1] = t.first_grid_read;
   high[SweepPass1] = t.pass1_end;
@@ -182,7 +187,7 @@ function automatic void sweep_points(sweep_timeline_t t, int count, ref sweep_po
       longint unsigned span = start + width > high[p] ? high[p] - start : width;
       if (start >= high[p]) break;
       point.offset = start + longint'($urandom_range(int'(span) - 1, 0));
-      point.phase = sweep_phase_e'(p);
+      point.phase  = sweep_phase_e'(p);
       points.push_back(point);
     end
   end
@@ -206,9 +211,15 @@ function automatic void check_exact_of(string what, int job, int runtime_job);
              what,
              job,
              expected_llr[i].addr + longint'(b),
-             stream_offset_of(job, expected_llr[i].addr + longint'(b)),
-             $signed(value),
-             $signed(expected_llr[i].data[8*b+:8])
+             stream_offset_of(
+                 job, expected_llr[i].addr + longint'(b)
+             ),
+             $signed(
+                 value
+             ),
+             $signed(
+                 expected_llr[i].data[8*b+:8]
+             )
              ));
     end
   end
@@ -239,7 +250,9 @@ function automatic string stream_offset_of(int job, longint unsigned addr);
   foreach (active_case.regions[r]) begin
     if (active_case.regions[r].job == job && addr >= active_case.regions[r].base &&
         addr < active_case.regions[r].base + active_case.regions[r].bytes)
-      return $sformatf("%0d:%0d", active_case.regions[r].stream, addr - active_case.regions[r].base);
+      return $sformatf(
+          "%0d:%0d", active_case.regions[r].stream, addr - active_case.regions[r].base
+      );
   end
   return "none";
 endfunction
@@ -303,8 +316,9 @@ task automatic sweep_measure(bit queued, job_output_t solo, output sweep_timelin
   expect_clean_status(what);
   compare_with_solo(what, capture_output(1, records[1]), solo);
   note($sformatf(
-       "%s: first grid read %0d, pass 1 ends %0d, pass 2 ends %0d, LLR writes %0d to %0d, commit %0d, record %0d",
+       "%s: fetch %0d, first grid read %0d, pass 1 ends %0d, pass 2 ends %0d, LLR writes %0d to %0d, commit %0d, record %0d",
        what,
+       timeline.fetch,
        timeline.first_grid_read,
        timeline.pass1_end,
        timeline.pass2_end,
@@ -325,13 +339,15 @@ task automatic sweep_abort(bit queued, sweep_point_t point, int number, job_outp
   desc_t second = case_desc(1);
   longint unsigned abort_cycle;
   longint unsigned record_cycle;
+  longint unsigned earliest;
   int grid_at;
   int llr_at;
   bit was_late;
   logic [31:0] status;
   logic [31:0] causes;
-  string what = $sformatf("point %0d (%s, cycle %0d)", number, sweep_phase_name(point.phase),
-                          point.offset);
+  string what = $sformatf(
+      "point %0d (%s, cycle %0d)", number, sweep_phase_name(point.phase), point.offset
+  );
 
   restart_rings(0, 0, 1);
   sweep_replay(queued);
@@ -345,7 +361,8 @@ task automatic sweep_abort(bit queued, sweep_point_t point, int number, job_outp
   abort_cycle = cycle;
 
   // the trace index and the count read here may sit one cycle apart
-  for (longint unsigned t = point.offset > 0 ? point.offset - 1 : 0; t <= point.offset + 1; t++) begin
+  earliest = point.offset > 0 ? point.offset - 1 : 0;
+  for (longint unsigned t = earliest; t <= point.offset + 1; t++) begin
     if (t < grid_trace.size() && grid_trace[t] == grid_at && llr_trace[t] == llr_at) begin
       replayed++;
       break;
@@ -357,15 +374,21 @@ task automatic sweep_abort(bit queued, sweep_point_t point, int number, job_outp
   record_cycle = sweep_first_record + sweep_origin;
   foreach (mem.grid_read_starts[i]) begin
     if (mem.grid_read_starts[i] > abort_cycle && mem.grid_read_starts[i] < record_cycle) begin
-      fail($sformatf("%s: a grid read presented %0d cycles after the abort", what,
-                     mem.grid_read_starts[i] - abort_cycle));
+      fail($sformatf(
+           "%s: a grid read presented %0d cycles after the abort",
+           what,
+           mem.grid_read_starts[i] - abort_cycle
+           ));
       break;
     end
   end
   foreach (mem.llr_write_starts[i]) begin
     if (mem.llr_write_starts[i] > abort_cycle && mem.llr_write_starts[i] < record_cycle) begin
-      fail($sformatf("%s: an LLR write burst presented %0d cycles after the abort", what,
-                     mem.llr_write_starts[i] - abort_cycle));
+      fail($sformatf(
+           "%s: an LLR write burst presented %0d cycles after the abort",
+           what,
+           mem.llr_write_starts[i] - abort_cycle
+           ));
       break;
     end
   end
@@ -376,7 +399,7 @@ task automatic sweep_abort(bit queued, sweep_point_t point, int number, job_outp
   if (was_late) begin
     reg_read(RegStatus, status);
     if (!status[StatusAbortLateBit])
-      fail($sformatf("%s: job 0 completed OK without STATUS.ABORT_LATE", what));
+      fail($sformatf("%s: job 0 completed OK without STATUS.ABORT_LATE (STATUS %h)", what, status));
     reg_write(RegStatus, 32'(1 << StatusAbortLateBit));
     record_check::from_model(0, records[0], active_case.records[0], first, 0);
     late++;
@@ -446,7 +469,7 @@ task automatic test_abort_sweep(bit queued);
   sweep_measure(queued, solo, timeline);
   if (error_count > 0 || !timeline_ok(timeline)) return;
   grid_trace = sweep_grid_trace;
-  llr_trace = sweep_llr_trace;
+  llr_trace  = sweep_llr_trace;
   run_cycles = timeline.record + longint'(records[1].job_cycles);
 
   sweep_points(timeline, count, points);
