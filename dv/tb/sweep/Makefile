@@ -7,6 +7,8 @@ BINARY := $(BUILD_DIR)/obj/Vtb_top
 TB := $(REPO)/dv/tb
 CASES := $(REPO)/build/cases
 SEEDS ?= 1 2 3
+# empty keeps each test's own point count
+POINTS ?=
 OPT_FAST ?= -O1
 OPT_SLOW ?= -O0
 OPT_GLOBAL ?= -O1
@@ -22,7 +24,8 @@ RTL := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f)
 test: $(BINARY)
 	@test -f $(CASES)/.stamp || { echo "ERROR $(CASES) missing; run make cases in $(REPO)"; exit 1; }
 	python3 $(TB)/run_tests.py --bin $(BINARY) --cases $(CASES) --known /dev/null \
-		--logs $(BUILD_DIR)/logs --only '^(abort_sweep|flush_sweep)' --sweep-seeds $(SEEDS)
+		--logs $(BUILD_DIR)/logs --only '^(abort_sweep|flush_sweep)' --sweep-seeds $(SEEDS) \
+		$(if $(POINTS),--sweep-points $(POINTS))
 
 $(BINARY): $(SOURCES) $(INCLUDES) $(RTL)
 	mkdir -p $(BUILD_DIR)
