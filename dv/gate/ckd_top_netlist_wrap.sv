@@ -63,4 +63,9 @@ module ckd_top
       u_netlist.\clk_en[2] , u_netlist.\clk_en[1] , u_netlist.\clk_en[0]
   };
 
+  // the ckd_dma nets of the held-beat tests, which the netlist does not keep
+  if (1) begin : u_dma
+    ckd_gate_dma_gather u_gather ();
+  end
+
 endmodule
