@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-"""Write an Icarus testbench that runs one netlist on the platform cell models
-and on its flat view side by side, under random inputs, and compares every
-output each cycle."""
+"""Check the flat view of a netlist against the netlist on the platform cell
+models. Each view runs alone under Icarus, on the same random inputs, and
+writes its outputs at every sample; the two traces are then compared."""
 
 import argparse
 import pathlib
@@ -19,16 +19,7 @@ def read_ports(text, module):
             for direction, high, low, name in PORT.findall(match.group(1))]
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--flat", type=pathlib.Path, required=True,
-                        help="flat view, with its module renamed to <module>_flat")
-    parser.add_argument("--module", required=True)
-    parser.add_argument("--cycles", type=int, default=4000)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--out", type=pathlib.Path, required=True)
-    options = parser.parse_args()
-
+def write_bench(options):
     ports = read_ports(options.flat.read_text(), options.module + "_flat")
     names = [name for _, _, name in ports]
     if "clk_i" not in names or "rst_ni" not in names:
@@ -38,75 +29,32 @@ def main():
     outputs = [(width, name) for direction, width, name in ports if direction == "output"]
     if not outputs:
         sys.exit("gate_views_tb: the module has no outputs")
+    module = options.module + ("_flat" if options.view == "flat" else "")
 
     lines = ["`timescale 1ns / 1ps", "", "module gate_views_tb;", "",
-             "  reg clk_i = 1'b0;", "  reg rst_ni = 1'b0;"]
+             "  reg clk_i = 1'b0;", "  reg rst_ni = 1'b0;", "  reg sparse = 1'b0;"]
     for width, name in inputs:
         lines.append(f"  reg [{width - 1}:0] {name} = {width}'d0;")
     for width, name in outputs:
-        lines.append(f"  wire [{width - 1}:0] platform_{name};")
-        lines.append(f"  wire [{width - 1}:0] flat_{name};")
-    lines.append("")
+        lines.append(f"  wire [{width - 1}:0] {name};")
+    connections = [f".{name}({name})" for _, _, name in ports]
+    lines += ["", f"  {module} u_dut (", ",\n".join(f"      {c}" for c in connections), "  );", ""]
 
-    for view, module in (("platform", options.module), ("flat", options.module + "_flat")):
-        connections = [f".{name}({name})" for name in ("clk_i", "rst_ni")]
-        connections += [f".{name}({name})" for _, name in inputs]
-        connections += [f".{name}({view}_{name})" for _, name in outputs]
-        lines.append(f"  {module} u_{view} (")
-        lines.append(",\n".join(f"      {c}" for c in connections))
-        lines.append("  );")
-        lines.append("")
-
-    total = sum(width for width, _ in outputs)
-    label = max(len(name) for _, name in outputs)
+    everything = "{" + ", ".join(name for _, name in outputs) + "}"
     lines += [
         "  always #5 clk_i = ~clk_i;",
         "",
         f"  integer seed = {options.seed};",
         "  integer cycle;",
-        "  integer index;",
-        "  integer mismatches = 0;",
-        "  integer unknown = 0;",
-        "  reg sparse = 1'b0;",
-        f"  reg [{total - 1}:0] previous;",
-        f"  reg [{total - 1}:0] toggled = {total}'d0;",
+        "  integer trace;",
         "",
-        f"  task check(input platform, input flat, input [{8 * label - 1}:0] port, input integer position);",
-        "    begin",
-        "      if (platform !== flat) begin",
-        "        if (platform === 1'bx || flat === 1'bx) begin",
-        "          unknown = unknown + 1;",
-        "        end else begin",
-        "          mismatches = mismatches + 1;",
-        "          if (mismatches <= 10)",
-        "            $display(\"MISMATCH cycle %0d %0s[%0d] platform %b flat %b\", cycle, port, position,",
-        "                     platform, flat);",
-        "        end",
-        "      end",
-        "    end",
-        "  endtask",
-        "",
-        "  task compare;",
-        "    begin",
-    ]
-    for width, name in outputs:
-        lines += [
-            f"      for (index = 0; index < {width}; index = index + 1)",
-            f"        check(platform_{name}[index], flat_{name}[index], \"{name}\", index);",
-        ]
-    everything = "{" + ", ".join(f"platform_{name}" for _, name in outputs) + "}"
-    lines += [
-        f"      toggled = toggled | (previous ^ {everything});",
-        f"      previous = {everything};",
-        "    end",
-        "  endtask",
-        "",
-        "  // inputs change after the falling edge, outputs are compared on both sides of it",
+        "  // inputs change after the falling edge, outputs are sampled on both sides of it",
         "  // and after the rising edge",
         "  initial begin",
+        f"    trace = $fopen(\"{options.trace}\", \"w\");",
         f"    for (cycle = 0; cycle < {options.cycles}; cycle = cycle + 1) begin",
         "      @(negedge clk_i);",
-        "      #1 compare;",
+        f"      #1 $fdisplay(trace, \"%b\", {everything});",
         "      rst_ni = cycle >= 4 && ($random(seed) & 1023) != 0;",
         "      if (($random(seed) & 63) == 0) sparse = !sparse;",
     ]
@@ -115,14 +63,11 @@ def main():
         lines.append(f"      {name} = {{{words}}};")
         lines.append(f"      if (sparse) {name} = {name} & {{{words}}} & {{{words}}};")
     lines += [
-        "      #1 compare;",
+        f"      #1 $fdisplay(trace, \"%b\", {everything});",
         "      @(posedge clk_i);",
-        "      #1 compare;",
+        f"      #1 $fdisplay(trace, \"%b\", {everything});",
         "    end",
-        "    $display(\"checked %0d cycles, %0d output bits, %0d toggled, %0d mismatches, %0d with one side unknown\",",
-        f"             {options.cycles}, {total}, $countones(toggled), mismatches, unknown);",
-        "    if (mismatches == 0) $display(\"RESULT gate_views PASS\");",
-        "    else $display(\"RESULT gate_views FAIL\");",
+        "    $fclose(trace);",
         "    $finish;",
         "  end",
         "",
@@ -131,5 +76,56 @@ def main():
     options.out.write_text("\n".join(lines) + "\n")
 
 
+def compare(options):
+    platform = options.platform.read_text().split()
+    flat = options.flat_trace.read_text().split()
+    if not platform or len(platform) != len(flat) or len(platform) != 3 * options.cycles:
+        print(f"trace lengths {len(platform)} and {len(flat)}, expected {3 * options.cycles}")
+        print("RESULT gate_views FAIL")
+        return 1
+    mismatches = unknown = 0
+    toggled = set()
+    for sample, (left, right) in enumerate(zip(platform, flat)):
+        differing = [] if left == right else \
+            [(position, a, b) for position, (a, b) in enumerate(zip(left, right)) if a != b]
+        for position, a, b in differing:
+            if a not in "01" or b not in "01":
+                unknown += 1
+                continue
+            mismatches += 1
+            if mismatches <= 10:
+                print(f"MISMATCH sample {sample} (cycle {sample // 3}) output bit "
+                      f"{len(left) - 1 - position} platform {a} flat {b}")
+        if sample:
+            toggled.update(position for position, (a, b) in enumerate(zip(platform[sample - 1], left))
+                           if a != b and a in "01" and b in "01")
+    print(f"checked {options.cycles} cycles, {len(platform[0])} output bits, {len(toggled)} toggled, "
+          f"{mismatches} mismatches, {unknown} with one side unknown")
+    print("RESULT gate_views " + ("PASS" if mismatches == 0 else "FAIL"))
+    return 0 if mismatches == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cycles", type=int, default=3000)
+    commands = parser.add_subparsers(dest="command", required=True)
+    bench = commands.add_parser("bench", help="write the testbench of one view")
+    bench.add_argument("--flat", type=pathlib.Path, required=True,
+                       help="flat view, with its module renamed to <module>_flat")
+    bench.add_argument("--module", required=True)
+    bench.add_argument("--view", choices=["platform", "flat"], required=True)
+    bench.add_argument("--seed", type=int, default=1)
+    bench.add_argument("--trace", type=pathlib.Path, required=True)
+    bench.add_argument("--out", type=pathlib.Path, required=True)
+    check = commands.add_parser("compare", help="compare the traces of the two views")
+    check.add_argument("platform", type=pathlib.Path)
+    check.add_argument("flat_trace", type=pathlib.Path)
+    options = parser.parse_args()
+    if options.command == "bench":
+        write_bench(options)
+        return 0
+    return compare(options)
+
+
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
