@@ -9,10 +9,11 @@ Features not built
 ------------------
 
 * Layout of the units other than ckd_dmrs and ckd_cmd. ``make pnr`` takes only
-  these two, the units under 40,000 cells, because detailed routing of
-  ckd_cmd (35,849 cells) peaked at 15.2 GB, and the next smallest unit,
-  ckd_dma (about 65,000 cells), would not fit on the 24 GB build machines by
-  the same measure.
+  these two, the units under 40,000 cells, because detailed routing peaked at
+  15.2 GB for the 35,849 cells of ckd_cmd and at 10.4 GB for the 21,264 cells
+  of ckd_dmrs. The next smallest unit, ckd_dma (about 64,000 cells), would
+  need about 27 to 32 GB by the same measures against the 24 GB of the build
+  machines, so it was not run.
 * Layout of ``ckd_top``. By the same measure its 1,549,393 cells and macros
   would need more than 600 GB. Its timing is the ``make synth`` figure before
   placement, so the recovery and removal checks of the synchronized reset are
@@ -69,10 +70,10 @@ Missed targets
   and 90,433 flip-flops, against the architecture's budget of 1.2 million and
   80,000. The synthesis chapter gives the figures by unit.
 * ``make synth`` of ``ckd_top`` was not run on the present RTL, because the
-  layout runs held the build machine's memory. The size and timing figures
-  of the whole block are those of the RTL before the idle terms of ckd_cov
-  and ckd_eq, the busy output of ckd_cordic and the 17-bit reciprocal, which
-  add a few flip-flops and widen one multiplier operand of ckd_wgt_out.
+  layout run held the build machine's memory for most of the time. The size
+  and timing figures of the whole block are those of the RTL before the idle
+  terms of ckd_cov and ckd_eq, the busy output of ckd_cordic, the leaf flush
+  and the 17-bit reciprocal.
 * ckd_wgt, the largest unit (340,770 cells), holds its solve state in flops:
   the substitution accumulators and Z copy (4,416 bits), three LDL solve
   slots (3 × 1,037 bits), the output stage's copy of X (1,280 bits) and the
@@ -102,16 +103,25 @@ Weaknesses
 * Means over counts that are not powers of two (N = 3 or 273, for example)
   are up to about 7e-5 low, because the reciprocal is exact only at powers
   of two.
-* No netlist has completed the gate-level model case, because the runs are
-  slow and the ckd_cmd run was stopped with no result.
-* The whole ckd_top netlist has not been simulated, because ckd_top was not
-  synthesized while the layout runs held the memory.
-* The netlists of ckd_wgt, ckd_fint, ckd_tdec, ckd_eq, ckd_ls and ckd_cov
-  have never been simulated, because those units were not synthesized for
-  ``make gate-sim``.
-* A gate-level Verilator build with the cell models inlined needs more than
-  4.5 GB for four of the unit netlists, so the cells stay separate modules
-  and the C++ is built at -O0, and the runs are slow.
+* The netlists of ckd_eq and ckd_wgt have never been simulated, and the
+  whole ckd_top netlist has not been simulated, because ckd_eq, ckd_wgt and
+  ckd_top were not synthesized on the present RTL. A whole ckd_top netlist in
+  one Verilator build is expected to need more memory than the build machines
+  have, since the ckd_tdec netlist alone (193,351 cells) took 5.4 GB.
+* The model case has not run on the ckd_fint, ckd_cov and ckd_llr netlists of
+  the present RTL, and the reset check of the ckd_fint and ckd_llr netlists
+  ran on the RTL before the leaf flush.
+* The reset check watches the control outputs at the ports only. An unknown
+  unit idle flag or clock enable that reaches no port is not caught by it.
+  A probe of those nets found them known after reset for the cmd, dmrs, tint,
+  dma, llr, tdec and ls netlists, and it is not part of the target.
+* The view comparison of ``make gate-sim`` toggles few outputs of some units
+  under random inputs (37 of 3,746 for ckd_cmd, 4 of 737 for ckd_ls and none
+  of 810 for ckd_tdec).
+* The held-beat tests cannot run on a gate-level build, because the ckd_dma
+  lane nets they read are constants there.
+* ckd_fint synthesis needs more than a 4.7 GB memory limit (yosys peaks at
+  about 4.7 GB), so it does not fit the smaller build slots.
 * Mutant m17 survives and is waived. Its equivalence rests on a written
   argument, because a SymbiYosys miter did not finish within 15 minutes.
 * Mutant m67 survives and is waived. It drops the CORDIC busy term from the

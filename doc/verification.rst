@@ -26,6 +26,8 @@ Plan
    Model           pytest on ``dv/model/tests``                          ``make model-test``
    Unit benches    one Verilator bench per folder of ``dv/unit``         ``make unit-test``
    Top level       the directed tests and every model case               ``make tb-test``
+   Abort sweep     the abort and flush sweeps at 120 points, seeds 1     ``make tb-abort-sweep``
+                   to 8
    Initial values  every model case under two seeds of random initial    ``make tb-init``
                    values
    Accuracy        the use case 2 channels through the RTL, held to the  ``make accuracy-test``,
@@ -44,7 +46,7 @@ Plan
 ``tb-init``, ``accuracy-test``, ``coverage``, ``formal-ci``, ``formal-sim``
 and ``mutants``. The full accuracy sweep, the LLR magnitude table, toggle
 coverage, the proofs outside ``formal-ci`` and ``gate-sim`` run only when
-named. Assertions are on in every simulation. A test fails when it crashes, times
+named, and so does ``tb-abort-sweep``. Assertions are on in every simulation. A test fails when it crashes, times
 out or prints no result line, and a missing case folder fails the run.
 
 Reference model
@@ -299,24 +301,36 @@ netlists together.
 
 Under Verilator a unit netlist replaces its RTL file, with dummy parameters
 that take the overrides of the ckd_top instance, and a ckd_top netlist is
-renamed and wrapped by ``dv/gate/ckd_top_netlist_wrap.sv``. The cells stay
-modules of their own and the C++ is built at -O0, because four unit netlists
-with the cells inlined took Verilator past 4.5 GB. For Icarus,
-yosys (read_slang) writes the RTL part as plain Verilog (``make gate-rtl``),
-one file per unit with every memory mapped to registers and logic, and the
-target fails if any initial value remains. Each run makes two checks:
+renamed and wrapped by ``dv/gate/ckd_top_netlist_wrap.sv``. Verilator runs a
+flat view of the netlist, in which yosys has replaced every ASAP7 cell by the
+function of its TT Liberty cell. Only the clock gate cell keeps its platform
+model and the macros their ``dv/macros`` models. The platform cell models are
+built from primitives with specify blocks, and under Verilator the ckd_cmd
+netlist on them ran at about 90 cycles per second and did not finish the
+first job in 6,000 cycles. ``dv/gate/ckd_gate_dma_gather.sv`` stands in for
+the ckd_dma nets that the held-beat tests read by name, and reads as empty
+lanes. ``GATE_SYNTH_DIR`` selects the synthesis folder that holds the
+netlists. For Icarus, yosys (read_slang) writes the RTL part as plain Verilog
+(``make gate-rtl``), one file per unit with every memory mapped to registers
+and logic, and the target fails if any initial value remains. Each run makes
+three checks:
 
 * The model case ``one_prb`` (``dv/tests/cases/gate``: a one-PRB CP-OFDM
   QPSK job on two antennas and a one-PRB DFT-s-OFDM pi/2-BPSK job) runs in the
-  top-level testbench under Verilator and is held to the model's LLR image
-  and records as in the RTL run.
-* ``dv/gate/gate_reset_tb.v`` starts the block from X under Icarus. Every
-  flop, latch and macro output starts at X, and at least one control output
-  must still be X 4 cycles after power-on, so the check cannot pass on an
-  initialised netlist. rst_ni is then held low for 8 cycles with the clock
-  running. From the first cycle after its release, AWVALID, WVALID, BREADY,
-  ARVALID and RREADY, the AXI4-Lite AWREADY, WREADY, BVALID, ARREADY and
-  RVALID, and irq_o must be 0 or 1 at every falling edge for 2,000 cycles
+  top-level testbench under Verilator on the flat view and is held to the
+  model's LLR image and records as in the RTL run (``gate-sim-<part>-tb``).
+* Icarus runs the netlist on the platform cell models and on the flat view,
+  each alone, on the same random inputs for 3,000 cycles with a reset pulse
+  about every 1,000 cycles, and the two output traces must agree bit for bit
+  (``gate-sim-<part>-views``, ``dv/gate/gate_views_tb.py``).
+* ``dv/gate/gate_reset_tb.v`` starts the block from X under Icarus on the
+  platform cell models (``gate-sim-<part>-reset``). Every flop, latch and
+  macro output starts at X, and at least one control output must still be X
+  4 cycles after power-on, so the check cannot pass on an initialised
+  netlist. rst_ni is then held low for 8 cycles with the clock running. From
+  the first cycle after its release, AWVALID, WVALID, BREADY, ARVALID and
+  RREADY, the AXI4-Lite AWREADY, WREADY, BVALID, ARREADY and RVALID, and
+  irq_o must be 0 or 1 at every falling edge for 2,000 cycles
   (``GATE_RESET_CYCLES``). In that first cycle a read of ID and a write of 5
   to IRQ_ENABLE start together. Both must return OKAY, ID must read the
   package's value and IRQ_ENABLE must read back 5.
@@ -410,6 +424,16 @@ Directed tests
    ``held_beat_job_end``     1, 2, 58    ``held_beat``           held read beats at the end of a job, described
                                                                  below
    ``held_beat_abort``       1, 2        ``held_beat``           held read beats under an abort, described below
+   ``irq_wrap``              1, 2        ``irq_wrap_jobs``       rings of four entries that wrap with running jobs,
+                                                                 register reads while jobs run and the interrupt
+                                                                 mask, described below
+   ``abort_sweep``           1 to 3      ``abort_sweep``         job 0 aborted at 28 points over its whole run, then
+                                                                 job 1 against the model and its solo run, described
+                                                                 below
+   ``abort_sweep_queued``    1 to 3      ``abort_sweep``         the same with job 1 queued before the abort
+   ``flush_sweep``           1 to 3      ``flush_sizes``         six jobs that differ in every field that sizes a
+                                                                 pipeline, back to back and then one at a time with
+                                                                 0 to 500 idle cycles between, each against the model
    ========================  ==========  ======================  ====================================================
 
 In ``abort_in_flight`` the second job is first run alone from reset. The use
@@ -445,6 +469,38 @@ flight. The aborted job must complete ABORTED, no grid read or LLR burst may
 follow the abort, and the write and lane monitors run. Job 1 must match the
 model and, byte for byte, its solo run.
 
+``abort_sweep`` first runs job 1 alone from reset, then job 0 alone, whose
+bus activity gives its timeline: descriptor fetch, first grid read, the end of
+each estimation pass (counted in grid beats), the first and last LLR burst and
+the commit. The random streams of the memory model and the register driver are
+reseeded before every run, so each aborted run replays that activity up to its
+abort. One point is drawn in each equal slice of nine windows (2 in the
+descriptor fetch, 4 in pass 1, 3 in the 64 cycles after it, 3 in pass 2, 3 in
+the 96 cycles after estimation, 4 in the weights, 2 at the start of detection,
+5 in detection and 2 from the last LLR burst to 8 cycles before the commit).
+At each point job 0 must complete ABORTED, or OK with ABORT_LATE, and no grid
+read or LLR burst may follow the abort. Job 1 follows after 0 to 300 idle
+cycles and must match the model and its solo run byte for byte, with status
+and interrupt causes clean. The test fails unless 24 points or more abort the
+job. ``make tb-abort-sweep`` runs the three sweeps at 120 points (118 or 119
+placed, because a short window cannot hold its full share) and seeds 1 to 8.
+
+``irq_wrap`` runs the seven jobs of ``irq_wrap_jobs`` through descriptor and
+completion rings of four entries each. Firmware refills the rings as records
+arrive, so both wrap with jobs that write LLRs, and IRQ_ENABLE holds
+SLOT_DONE only. A monitor fails the test if irq_o rises before a SLOT_DONE
+record is written, and the test fails unless some poll sees a masked cause
+set without SLOT_DONE. Every 10 to 150 cycles firmware reads IRQ_STATUS,
+STATUS, CRING_PROD, DRING_CONS, ID, one unit counter and the ckd_cmd counter.
+irq_o must follow IRQ_STATUS and IRQ_ENABLE, IRQ_STATUS keeps every bit it
+has set, QUEUE, CRING_PROD and DRING_CONS stay within the jobs submitted and
+not yet recorded, counters never fall, and no unit counter passes that of
+ckd_cmd. STATUS.IDLE seen 64 cycles or more after a doorbell means every job
+has its record. After the last record IRQ_STATUS must hold JOB_DONE,
+SLOT_DONE and JOB_ERROR, and irq_o must follow four changes of IRQ_ENABLE and
+IRQ_STATUS. Records, LLR images, pilots and record order are held to the
+model.
+
 An abort point in estimation is placed by counting grid beats, one pass being
 every beat of the job's DMRS rows on every antenna. The count is exact only
 when no two DMRS rows share a beat, which holds for the abort cases.
@@ -456,8 +512,10 @@ Each case in ``dv/tests/cases`` runs as ``case_<name>`` with a cycle budget of
 50,000 plus 150,000 per job, and ``case_full_band_uc1`` is also held to 90,000
 cycles from the descriptor fetch. A case lists its jobs and can add sweeps,
 which give a list of values for some fields and add one job for every
-combination. It can also set the ring bases and sizes and the ``SLOT_READY``
-value. With the default ring bases a case holds at most 255 jobs, and the
+combination. It can also set the ring bases and sizes, the ``SLOT_READY`` value and one
+FIR tap set per bank (``fir_taps``). A job can set every reserved descriptor
+bit (``reserved_ones``) and its sequence base and stride, and a channel can add
+one flat interferer (``interference_db``). With the default ring bases a case holds at most 255 jobs, and the
 generator refuses a case whose rings overlap.
 
 ==============================  ==============================================================
@@ -518,6 +576,38 @@ Case                            Exercises
 ``invalid_every_code``          one job per validation code
 ``large_rings``                 rings of 2^15 entries with bases above 4 GB, and slot sequence
                                 numbers just below the 16-bit wrap
+``stream_mapping``              streams whose layers are not adjacent or not ascending, four
+                                layers on four streams with four modulations, three layers
+                                with two on one stream, type 2 with data in DMRS symbols
+``unused_fields``               every reserved descriptor bit set, unaligned bases on unused
+                                antennas and streams, and invalid fields on layers above
+                                num_layers, every job completing OK
+``scale_load_corners``          dmrs_scale 0, 1, 8,192, 32,769, 40,000 and 65,535, and
+                                diag_load from 0 to 2^32 − 1, so the loaded diagonal
+                                saturates at 2^31 − 1
+``cov_groups_multi``            covariance groups of 8 and 16 PRBs with a short last group,
+                                and a 12-PRB group that crosses a 16-PRB carrier boundary
+``short_allocations``           allocations of one, two and five symbols with two to four
+                                layers and data in DMRS symbols, and a two-symbol DFT-s-OFDM
+                                pi/2-BPSK job
+``address_limits``              grid rows across 4 GB and near 2^48, LLR streams ending at or
+                                starting just below 4 KB, 8 GB, 16 GB and 2^47, strides of
+                                0x10004 and 0xFFFF_FFFC, and a sequence on the last word of a
+                                beat above 4 GB
+``dmrs_layer_sweep``            every DMRS type, single or double symbol, CDM groups without
+                                data, two position counts and ten layer sets on four antennas,
+                                120 jobs, the model deciding which complete as CDM_GROUP
+``dfts_size_rest``              the 20 transform sizes that the other cases leave out, and 48
+                                PRBs ending at PRB 273
+``interference_irc``            an interferer 0 to 12 dB above a layer, on two to four
+                                antennas, which only the interference rejection removes
+``cfo_timing_extremes``         CFO up to ±3.5 kHz with four positions, timing offsets up to
+                                3 µs (type 1) and 2 µs (type 2)
+``fir_saturation``              a coefficient bank whose taps drive the FIR output into 16-bit
+                                saturation
+``irq_wrap_jobs``,              the jobs of ``irq_wrap``, ``abort_sweep`` and
+``abort_sweep``,                ``flush_sweep``, run without an abort
+``flush_sizes``
 ``dfts_bpsk_qpsk``              DFT-s-OFDM jobs in pi/2-BPSK and QPSK
 ``dfts_low_snr``                DFT-s-OFDM at low SNR, so that its LLRs are not clipped
 ``dfts_sizes``                  transforms of 12·N points for N = 1, 8, 9, 25, 18, 10, 15 and

@@ -55,27 +55,30 @@ The known issues chapter lists what does not work yet.
 
 ## Release
 
-This is version 0.1 of the block (the ID register reads 0x434B4401). It is
-not release 1.0, because the release needs a routed layout of both ckd_cmd
-and ckd_dmrs, and only ckd_cmd is routed. The known issues list no data
-corruption or hang. Beyond the ckd_dmrs routing, this version lacks the
-following, each listed in the known issues:
+This is version 0.1 of the block (the ID register reads 0x434B4401). Both
+layout units, ckd_cmd and ckd_dmrs, are routed clean at 2.78 ns, and the
+known issues list no data corruption or hang. It is not release 1.0, because
+the synthesized netlist has not been through simulation whole or unit by unit
+on the present RTL, and `make synth` of the whole block has not been run on
+it. This version lacks the following, each listed in the known issues:
 
+- the ckd_eq and ckd_wgt netlists in simulation, the model case on the
+  ckd_fint, ckd_cov and ckd_llr netlists, and the whole ckd_top netlist;
+- `make synth` figures of the whole block on the present RTL;
 - a decided completion bound, both for the one-PRB job of the heavy
   harness (1,100 cycles) and for the light job class of the interface
   chapter (740 cycles, checked in simulation only);
 - proofs of five of the 22 gate assertions (pilot, slope, resid, resid_est
   and chan), which hold in every simulation;
-- the synthesized netlist through a top-level model case, and the whole
-  ckd_top netlist in simulation (the reset check from X passes with the
-  glue, ckd_cmd, ckd_dma, ckd_dmrs, ckd_tint and ckd_llr netlists);
 - the size and leakage budget of the architecture.
 
 `make pnr` lays out ckd_cmd and ckd_dmrs, the units under 40,000 cells, as
 tops of their own. The other units and the whole block are synthesized and
-timed only (`make synth`), because detailed routing took 15.2 GB for the
-35,849 cells of ckd_cmd, and the next smallest unit, ckd_dma, has about
-65,000 cells against the 24 GB of the build machines.
+timed only (`make synth`). Detailed routing peaked at 15.2 GB for the 35,849
+cells of ckd_cmd and at 10.4 GB for the 21,264 cells of ckd_dmrs, so the next
+smallest unit, ckd_dma, with about 64,000 cells, would need about 27 to 32 GB
+by the same measures against the 24 GB of the build machines, and it was not
+run.
 
 ## Build and test
 
