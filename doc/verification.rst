@@ -340,8 +340,8 @@ Results are given under `Netlist runs`_.
 Top-level tests
 ---------------
 
-``make tb-test`` runs 87 tests: 29 runs of the directed tests, 20 runs of the
-tests built on model cases and the 38 model cases. Seeds are those of
+``make tb-test`` runs 112 tests: 29 runs of the directed tests, 31 runs of
+the tests built on model cases and the 52 model cases. Seeds are those of
 ``dv/tb/run_tests.py``, and a test with several seeds runs as
 ``<test>.<seed>``.
 
@@ -1539,7 +1539,7 @@ Results
                                    run, no write outside the LLR regions and the   ``abort_in_flight``
                                    completion ring, 5 abort points for each of 4
                                    seeds
-   Model cases, 1 LSB              all 38 cases within 1 LSB of the fixed-point    ``tb-test``
+   Model cases, 1 LSB              all 52 cases within 1 LSB of the fixed-point    ``tb-test``
                                    model
    Held read beat                  710 and 736 cycles after the last estimation    ``tb-test``,
                                    burst, 1,422 and 1,167 after the last           ``held_beat_job_end``

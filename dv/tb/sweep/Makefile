@@ -20,9 +20,10 @@ RTL := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f)
 
 .PHONY: test clean
 
-# an empty known-failure list, so that every failing run counts
+# an empty known-failure list, so that every failing run counts; a missing case folder is no
+# kill, so its message avoids the words that mark a failed check
 test: $(BINARY)
-	@test -f $(CASES)/.stamp || { echo "ERROR $(CASES) missing; run make cases in $(REPO)"; exit 1; }
+	@test -f $(CASES)/.stamp || { echo "sweep bench: $(CASES) is missing, run make cases in $(REPO) first"; exit 1; }
 	python3 $(TB)/run_tests.py --bin $(BINARY) --cases $(CASES) --known /dev/null \
 		--logs $(BUILD_DIR)/logs --only '^(abort_sweep|flush_sweep)' --sweep-seeds $(SEEDS) \
 		$(if $(POINTS),--sweep-points $(POINTS))

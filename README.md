@@ -127,14 +127,14 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.1 % | `make tb-test`, `light_load` |
 | One 24-PRB job at PRB 0, 124 and 249 of a 273-PRB carrier | 5,830, 5,827 and 5,815 cycles, unit counters within 15 cycles | `make tb-test`, `prb_position` |
 | Use case 5, the job after an abort with bursts in flight against its solo run | identical LLR image and record, no write outside the LLR regions, 5 abort points for each of 4 seeds | `make tb-test`, `abort_in_flight` |
-| LLRs and records of every model case against the fixed-point model | within 1 LSB on all 38 cases, 87 tests | `make tb-test` |
+| LLRs and records of every model case against the fixed-point model | within 1 LSB on all 52 cases, 112 tests | `make tb-test` |
 | Every model case under two seeds of random initial values | identical records and memory images | `make tb-init` |
 | Use case 2, RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 672 layers | `make accuracy` |
 | Use case 2, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 237 layers, 177 in four-layer jobs | `make accuracy` |
 | Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
 | ckd_wgt solve interval, limit 32 cycles | 32 cycles | `make unit-test` |
 | Line and branch coverage, target 90 % | 96.8 % and 96.1 %, every unit at 90 % or more | `make coverage` |
-| Mutants | 56 killed, 2 proved equivalent, 1 waived, of 59 | `make mutants` |
+| Mutants | 64 killed, 2 proved equivalent, 2 waived, of 68 | `make mutants` |
 | Gate assertions proved unbounded | 17 of 22 | `make formal` |
 | Completion bound of a one-PRB job, 1,100 cycles | undecided (not rerun on the present RTL) | `make -C dv/formal/top formal-completion` |
 | Completion of a light job (interface chapter), limit 740 cycles | undecided by proof (not rerun on the present RTL); 682 to 708 cycles over 120 seeded jobs | `make -C dv/formal/top formal-light`, `make formal-sim` |
