@@ -1494,25 +1494,67 @@ been measured on the present RTL, so no figure is given.
 Netlist runs
 ------------
 
-.. list-table:: Netlist runs (``make gate-sim``)
+.. list-table:: Netlist runs (``make gate-sim``), one unit netlist in place of its RTL
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 16 28 28 28
 
    * - ``GATE_PARTS``
-     - Reset from X under Icarus
      - Model case ``one_prb``
-   * - ``glue-cmd-dma-dmrs-tint-llr``
-     - PASS in 3 min 0 s at 4.2 GB
-     - no result
+     - Views: output bits, toggled, mismatches
+     - Reset from X under Icarus
+   * - ``dmrs``
+     - PASS
+     - 66, 11, 0
+     - PASS
    * - ``cmd``
      - PASS
-     - no result, stopped after 42 minutes of simulation
-   * - ``top``
-     - not run, because ckd_top was not synthesized
+     - 3,746, 37, 0
+     - PASS
+   * - ``dma``
+     - PASS
+     - 1,284, 674, 0
+     - PASS
+   * - ``ls``
+     - PASS
+     - 737, 4, 0
+     - PASS
+   * - ``tdec``
+     - PASS
+     - 810, 0, 0
+     - PASS
+   * - ``tint``
+     - PASS
+     - 1,157, 573, 0 (RTL before the leaf flush)
+     - PASS
+   * - ``llr``
+     - PASS on the RTL before the leaf flush
+     - 519, 79, 0 (RTL before the leaf flush)
+     - PASS on the RTL before the leaf flush
+   * - ``cov``
      - not run
-   * - ``wgt``, ``fint``, ``tdec``, ``eq``, ``ls``, ``cov``
-     - not run, because these units were not synthesized
      - not run
+     - PASS on the RTL before the leaf flush
+   * - ``fint``
+     - not run
+     - not run
+     - PASS on the RTL before the leaf flush
+   * - ``eq``, ``wgt``
+     - not run, not synthesized
+     - not run
+     - not run
+   * - ``glue``, ``top``
+     - not run, ckd_top not synthesized
+     - not run
+     - not run
+
+The model case takes 3,485 cycles on every netlist, as on the RTL, and runs
+in under 3 s. A build takes 5 to 12 minutes and up to 5.4 GB (ckd_tdec), and
+a reset check 1 to 2 minutes and up to 3.3 GB. The netlists are those of
+``make synth SYNTH_TOPS=ckd_<unit>``. The whole ckd_top netlist was not
+built, and from the 5.4 GB of the ckd_tdec netlist (193,351 cells) a build
+of it is expected to need more memory than the build machines have, so the
+units are run one at a time. The held-beat tests do not run on a gate-level
+build (see `Netlist simulation`_).
 
 Design review
 -------------
@@ -1541,6 +1583,9 @@ Results
                                    seeds
    Model cases, 1 LSB              all 52 cases within 1 LSB of the fixed-point    ``tb-test``
                                    model
+   Job after an abort or flush     identical to the model and to the solo run at   ``tb-abort-sweep``
+                                   all 1,901 abort points of 16 runs, every job
+                                   of 8 flush runs as the model
    Held read beat                  710 and 736 cycles after the last estimation    ``tb-test``,
                                    burst, 1,422 and 1,167 after the last           ``held_beat_job_end``
                                    detection burst
@@ -1580,6 +1625,6 @@ Not run
 * The accuracy sweeps use only the channels of ``dv/tests/cases/accuracy``.
   The DR-4 criterion runs in the models only, because its channel is not
   among the RTL accuracy cases.
-* ``make gate-sim`` is not in ``make test``. No netlist has completed the
-  model case, and the whole ckd_top netlist and six unit netlists have not
-  been simulated (see `Netlist runs`_).
+* ``make gate-sim`` is not in ``make test``. The ckd_eq, ckd_wgt and whole
+  ckd_top netlists have not been simulated, and the ckd_cov and ckd_fint
+  netlists have not run the model case (see `Netlist runs`_).

@@ -138,8 +138,9 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Gate assertions proved unbounded | 17 of 22 | `make formal` |
 | Completion bound of a one-PRB job, 1,100 cycles | undecided (not rerun on the present RTL) | `make -C dv/formal/top formal-completion` |
 | Completion of a light job (interface chapter), limit 740 cycles | undecided by proof (not rerun on the present RTL); 682 to 708 cycles over 120 seeded jobs | `make -C dv/formal/top formal-light`, `make formal-sim` |
-| Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with the glue, ckd_cmd, ckd_dma, ckd_dmrs, ckd_tint and ckd_llr netlists, the rest RTL | `make gate-sim` |
-| A model case on a synthesized netlist | no result: the ckd_cmd run was stopped after 42 minutes | `make gate-sim` |
+| Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with each of the ckd_cmd, ckd_dmrs, ckd_dma, ckd_ls, ckd_tdec and ckd_tint netlists in place of its RTL; ckd_eq, ckd_wgt and the whole ckd_top not run | `make gate-sim` |
+| The `one_prb` model case with a unit netlist in place of its RTL | pass with the ckd_cmd, ckd_dmrs, ckd_dma, ckd_ls, ckd_tdec and ckd_tint netlists; ckd_cov, ckd_fint, ckd_eq, ckd_wgt and the whole ckd_top not run | `make gate-sim` |
+| Job after an abort at any point, and jobs after a flush | identical to the model and to the solo run at all 1,901 abort points of 16 runs, and every job of 8 flush runs matches the model | `make tb-abort-sweep` |
 | Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,549,393 cells and macros, 90,433 flip-flops, not yet measured on the present RTL (known issues) | `make synth` |
 | Setup and hold at 2.78 ns before placement | met, worst setup slack 808.2 ps, worst hold slack 40.3 ps, not yet measured on the present RTL | `make synth` |
 | ckd_cmd layout at 2.78 ns, routed | setup WNS 517.1 ps (WC), hold WNS 9.3 ps (BC), reset recovery 1,423.1 ps (WC) and removal 69.0 ps (BC), 0 router DRC violations, 2 h 5 min at 15.2 GB peak | `make pnr`, ckd_cmd |
