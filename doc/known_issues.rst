@@ -103,14 +103,12 @@ Weaknesses
 * Means over counts that are not powers of two (N = 3 or 273, for example)
   are up to about 7e-5 low, because the reciprocal is exact only at powers
   of two.
-* The netlists of ckd_eq and ckd_wgt have never been simulated, and the
-  whole ckd_top netlist has not been simulated, because ckd_eq, ckd_wgt and
-  ckd_top were not synthesized on the present RTL. A whole ckd_top netlist in
-  one Verilator build is expected to need more memory than the build machines
-  have, since the ckd_tdec netlist alone (193,351 cells) took 5.4 GB.
-* The model case has not run on the ckd_fint, ckd_cov and ckd_llr netlists of
-  the present RTL, and the reset check of the ckd_fint and ckd_llr netlists
-  ran on the RTL before the leaf flush.
+* The model case has not run on the ckd_llr, ckd_fint, ckd_eq and ckd_wgt
+  netlists of the present RTL, and the netlists of the top's own logic and of
+  the whole ckd_top have not been simulated, because ckd_top was not
+  synthesized on the present RTL. A whole ckd_top netlist in one Verilator
+  build is expected to need more memory than the build machines have, since
+  the ckd_tdec netlist alone (193,351 cells) took 5.4 GB.
 * The reset check watches the control outputs at the ports only. An unknown
   unit idle flag or clock enable that reaches no port is not caught by it.
   A probe of those nets found them known after reset for the cmd, dmrs, tint,

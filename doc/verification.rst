@@ -1524,24 +1524,28 @@ Netlist runs
      - PASS
    * - ``tint``
      - PASS
-     - 1,157, 573, 0 (RTL before the leaf flush)
+     - 1,157, 573, 0 on the RTL before the leaf flush
+     - PASS
+   * - ``cov``
+     - PASS
+     - not run
      - PASS
    * - ``llr``
      - PASS on the RTL before the leaf flush
-     - 519, 79, 0 (RTL before the leaf flush)
-     - PASS on the RTL before the leaf flush
-   * - ``cov``
-     - not run
-     - not run
-     - PASS on the RTL before the leaf flush
+     - 519, 79, 0 on the RTL before the leaf flush
+     - PASS
    * - ``fint``
      - not run
      - not run
-     - PASS on the RTL before the leaf flush
-   * - ``eq``, ``wgt``
-     - not run, not synthesized
+     - PASS
+   * - ``eq``
      - not run
      - not run
+     - PASS
+   * - ``wgt``
+     - not run
+     - not run
+     - PASS
    * - ``glue``, ``top``
      - not run, ckd_top not synthesized
      - not run
@@ -1549,7 +1553,7 @@ Netlist runs
 
 The model case takes 3,485 cycles on every netlist, as on the RTL, and runs
 in under 3 s. A build takes 5 to 12 minutes and up to 5.4 GB (ckd_tdec), and
-a reset check 1 to 2 minutes and up to 3.3 GB. The netlists are those of
+a reset check 1 to 3 minutes and up to 4.1 GB (ckd_wgt). The netlists are those of
 ``make synth SYNTH_TOPS=ckd_<unit>``. The whole ckd_top netlist was not
 built, and from the 5.4 GB of the ckd_tdec netlist (193,351 cells) a build
 of it is expected to need more memory than the build machines have, so the
@@ -1625,6 +1629,6 @@ Not run
 * The accuracy sweeps use only the channels of ``dv/tests/cases/accuracy``.
   The DR-4 criterion runs in the models only, because its channel is not
   among the RTL accuracy cases.
-* ``make gate-sim`` is not in ``make test``. The ckd_eq, ckd_wgt and whole
-  ckd_top netlists have not been simulated, and the ckd_cov and ckd_fint
-  netlists have not run the model case (see `Netlist runs`_).
+* ``make gate-sim`` is not in ``make test``. The model case has not run on
+  the ckd_fint, ckd_eq and ckd_wgt netlists of the present RTL, and the glue
+  and whole ckd_top netlists have not been simulated (see `Netlist runs`_).
