@@ -125,7 +125,7 @@ Weaknesses
 * Mutant m67 survives and is waived. It drops the CORDIC busy term from the
   idle output of ckd_fint_slope, and since the flush clears the CORDIC that
   term is implied by the solve flag. The equivalence rests on reading the
-  code.
+  code and on the 120-point abort and flush sweeps, which it survives.
 * The ``dmrs_jump`` proof checks start offsets below 64, the ``w_behind_aw``
   property of ckd_dma_write is bounded at depth 14, and "every LLR byte
   written at least once" is checked in simulation only.

@@ -1405,7 +1405,9 @@ sets bit 37, and the unit's ``magnitude_fits`` assertion fails on that value,
 so a test that kills m17 also fails on the design. m67 drops the CORDIC busy
 term from the idle output of ckd_fint_slope. The CORDIC takes the unit's
 flush, and its angle starts after the solve flag is set and ends before it
-clears, so the flag already covers every busy cycle.
+clears, so the flag already covers every busy cycle. It also survives the
+abort and flush sweeps at 120 points and seeds 1 to 8 (bench ``dv/tb/sweep``).
+On the RTL before the leaf flush those sweeps killed it.
 
 .. table:: Rows and the commands that drew them
 
