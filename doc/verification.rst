@@ -1407,7 +1407,6 @@ term from the idle output of ckd_fint_slope. The CORDIC takes the unit's
 flush, and its angle starts after the solve flag is set and ends before it
 clears, so the flag already covers every busy cycle. It also survives the
 abort and flush sweeps at 120 points and seeds 1 to 8 (bench ``dv/tb/sweep``).
-On the RTL before the leaf flush those sweeps killed it.
 
 .. table:: Rows and the commands that drew them
 
