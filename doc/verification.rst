@@ -1454,15 +1454,15 @@ Coverage figures
    ckd_dma       100.0 % (192)   100.0 % (202)
    ckd_dmrs      100.0 % (78)    100.0 % (94)
    ckd_ls        98.6 % (72)     98.0 % (100)
-   ckd_fint      98.7 % (153)    95.7 % (188)
-   ckd_tint      100.0 % (71)    100.0 % (100)
-   ckd_cov       95.3 % (106)    97.8 % (134)
-   ckd_wgt       97.8 % (324)    94.1 % (320)
+   ckd_fint      98.7 % (157)    95.8 % (190)
+   ckd_tint      100.0 % (74)    100.0 % (96)
+   ckd_cov       95.5 % (110)    98.5 % (134)
+   ckd_wgt       97.9 % (331)    94.1 % (322)
    ckd_eq        100.0 % (80)    92.1 % (126)
    ckd_tdec      91.5 % (445)    92.0 % (448)
-   ckd_llr       100.0 % (119)   97.5 % (122)
-   leaf library  94.7 % (321)    96.1 % (458)
-   all RTL       96.8 % (2,217)  96.1 % (2,542)
+   ckd_llr       100.0 % (123)   97.6 % (124)
+   leaf library  94.9 % (333)    95.7 % (464)
+   all RTL       96.8 % (2,251)  96.1 % (2,550)
    ============  ==============  ==============
 
 Points left unhit by the top-level tests, and reached by unit benches where
@@ -1473,8 +1473,8 @@ named:
 * in ckd_llr, a transfer without data inside a symbol, the two waits of the
   report formatter and the upper clamp of the timing report, reached by the
   llr bench
-* in ckd_tdec, mostly butterfly arms and twiddle rows of the 20 DFT-s-OFDM
-  sizes that the cases do not run.
+* in ckd_tdec, 38 lines and 36 branches, although the cases now run all 53
+  DFT-s-OFDM sizes. These points have not been analysed.
 
 Verilator 5.052 counts no taken arm of an ``if`` whose body is a ``return``
 inside a function. The functions of ckd_cmul, ckd_cov_resid, ckd_eq_layer,
