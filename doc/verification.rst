@@ -1473,7 +1473,7 @@ named:
 * in ckd_llr, a transfer without data inside a symbol, the two waits of the
   report formatter and the upper clamp of the timing report, reached by the
   llr bench
-* in ckd_tdec, 38 lines and 36 branches, although the cases now run all 53
+* in ckd_tdec, 38 lines and 36 branches, although the cases run all 53
   DFT-s-OFDM sizes. These points have not been analysed.
 
 Verilator 5.052 counts no taken arm of an ``if`` whose body is a ``return``
