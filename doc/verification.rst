@@ -1532,7 +1532,7 @@ Netlist runs
      - not run
      - PASS
    * - ``llr``
-     - PASS on the RTL before the leaf flush
+     - PASS
      - 519, 79, 0 on the RTL before the leaf flush
      - PASS
    * - ``fint``
