@@ -103,7 +103,7 @@ Weaknesses
 * Means over counts that are not powers of two (N = 3 or 273, for example)
   are up to about 7e-5 low, because the reciprocal is exact only at powers
   of two.
-* The model case has not run on the ckd_fint, ckd_eq and ckd_wgt netlists,
+* The model case has not run on the ckd_fint and ckd_wgt netlists,
   because they were synthesized too late for it. The netlists of the top's
   own logic and of the whole ckd_top have not been simulated, because ckd_top
   was not synthesized on the present RTL. A whole ckd_top netlist in one Verilator

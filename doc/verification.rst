@@ -1540,7 +1540,7 @@ Netlist runs
      - not run
      - PASS
    * - ``eq``
-     - not run
+     - PASS
      - not run
      - PASS
    * - ``wgt``
@@ -1631,5 +1631,5 @@ Not run
   The DR-4 criterion runs in the models only, because its channel is not
   among the RTL accuracy cases.
 * ``make gate-sim`` is not in ``make test``. The model case has not run on
-  the ckd_fint, ckd_eq and ckd_wgt netlists of the present RTL, and the glue
+  the ckd_fint and ckd_wgt netlists of the present RTL, and the glue
   and whole ckd_top netlists have not been simulated (see `Netlist runs`_).

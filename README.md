@@ -58,10 +58,10 @@ The known issues chapter lists what does not work yet.
 This is version 0.1 of the block (the ID register reads 0x434B4401). Both
 layout units, ckd_cmd and ckd_dmrs, are routed clean at 2.78 ns, and the
 known issues list no data corruption or hang. It is not release 1.0, because
-the model case has not run on three of the unit netlists of the present RTL,
+the model case has not run on two of the unit netlists of the present RTL,
 and `make synth` of the whole block has not been run on it. This version lacks the following, each listed in the known issues:
 
-- the model case on the ckd_fint, ckd_eq and ckd_wgt netlists, and
+- the model case on the ckd_fint and ckd_wgt netlists, and
   the top's own logic and the whole ckd_top netlist in simulation;
 - `make synth` figures of the whole block on the present RTL;
 - a decided completion bound, both for the one-PRB job of the heavy
@@ -138,7 +138,7 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Completion bound of a one-PRB job, 1,100 cycles | undecided (not rerun on the present RTL) | `make -C dv/formal/top formal-completion` |
 | Completion of a light job (interface chapter), limit 740 cycles | undecided by proof (not rerun on the present RTL); 682 to 708 cycles over 120 seeded jobs | `make -C dv/formal/top formal-light`, `make formal-sim` |
 | Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with each of the 11 unit netlists in place of its RTL; the top's own logic and the whole ckd_top not run | `make gate-sim` |
-| The `one_prb` model case with a unit netlist in place of its RTL | pass with the ckd_cmd, ckd_dmrs, ckd_dma, ckd_ls, ckd_tdec, ckd_tint, ckd_cov and ckd_llr netlists; ckd_fint, ckd_eq, ckd_wgt and the whole ckd_top not run | `make gate-sim` |
+| The `one_prb` model case with a unit netlist in place of its RTL | pass with the ckd_cmd, ckd_dmrs, ckd_dma, ckd_ls, ckd_tdec, ckd_tint, ckd_cov, ckd_llr and ckd_eq netlists; ckd_fint, ckd_wgt and the whole ckd_top not run | `make gate-sim` |
 | Job after an abort at any point, and jobs after a flush | identical to the model and to the solo run at all 1,901 abort points of 16 runs, and every job of 8 flush runs matches the model | `make tb-abort-sweep` |
 | Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,549,393 cells and macros, 90,433 flip-flops, not yet measured on the present RTL (known issues) | `make synth` |
 | Setup and hold at 2.78 ns before placement | met, worst setup slack 808.2 ps, worst hold slack 40.3 ps, not yet measured on the present RTL | `make synth` |
