@@ -1179,7 +1179,8 @@ Lemma                                      Proof                          Proper
 coefficients excepted, to be held from one busy cycle to the next and while
 a position of pilots is open. A slope angle that ends alone
 (``slope_angle_only``, a formal-only signal of ckd_fint) does not count as
-busy, because the next job may already be loaded. ``fint_pilots_in_order``
+busy. With the flush in the CORDIC that state is no longer reached, so the
+exception no longer weakens the rule. ``fint_pilots_in_order``
 requires the pilots of an estimation pass in index order, first and last
 flags consistent, one pass per position, ``last_of_pass`` only with ``last``,
 and no pass 1 pilot after the last one. est_chain proves the top-level half of

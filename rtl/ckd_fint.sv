@@ -763,7 +763,8 @@ module ckd_fint
 
 `ifdef FORMAL
   // Formal builds define SYNTHESIS as well, so this flag has its own guard. Nothing but the slope
-  // CORDIC can be busy while it is set, which happens when the CORDIC ends an angle after a flush.
+  // CORDIC can be busy while it is set. Since the CORDIC takes the flush and is busy only while
+  // the solve flag is set, the flag no longer marks a reachable busy state.
   logic slope_angle_only;
 
   assign slope_angle_only = !ls_head_valid && !issuing_q && (zero_left_q == '0) &&
