@@ -453,9 +453,9 @@ unmapped offset returns zero with SLVERR.
    * - 0x000
      - ``ID``
      - RO
-     - 0x434B4401
+     - 0x434B4410
      - Bits 31:8 read 0x434B44 ("CKD"), bits 7:4 the major and bits 3:0
-       the minor version (0x01 is version 0.1)
+       the minor version (0x10 is version 1.0)
    * - 0x004
      - ``CTRL``
      - RW

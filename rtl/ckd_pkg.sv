@@ -307,7 +307,7 @@ package ckd_pkg;
   localparam int unsigned CoefBankStride = 'h200;
   localparam int unsigned CoefSetStride = 'h20;
 
-  localparam logic [31:0] IdValue = 32'h434B_4401;
+  localparam logic [31:0] IdValue = 32'h434B_4410;
 
   localparam int unsigned CtrlEnableBit = 0;
 

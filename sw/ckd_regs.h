@@ -26,7 +26,7 @@
 #define CKD_REG_COEF(bank, set, tap) \
   (CKD_REG_COEF_BASE + CKD_COEF_BANK_STRIDE * (bank) + CKD_COEF_SET_STRIDE * (set) + 4u * (tap))
 
-#define CKD_ID_VALUE 0x434B4401u
+#define CKD_ID_VALUE 0x434B4410u
 
 /* CTRL */
 #define CKD_CTRL_ENABLE_BIT 0u

@@ -14,7 +14,7 @@ module gate_reset_tb;
   // register map and ID of doc/interface.rst
   localparam [31:0] RegId = 32'h000;
   localparam [31:0] RegIrqEnable = 32'h010;
-  localparam [31:0] IdValue = 32'h434B_4401;
+  localparam [31:0] IdValue = 32'h434B_4410;
   localparam [31:0] IrqEnableValue = 32'h5;
 
   // bit positions of the default ckd_pkg port structs, first field at the top
