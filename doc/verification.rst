@@ -1177,11 +1177,8 @@ Lemma                                      Proof                          Proper
 ``fint_est_ends`` and ``fint_slope_once`` hold only under two input rules.
 ``fint_job_held`` requires the job fields that ckd_fint copies, the filter
 coefficients excepted, to be held from one busy cycle to the next and while
-a position of pilots is open. A slope angle that ends alone
-(``slope_angle_only``, a formal-only signal of ckd_fint) does not count as
-busy. With the flush in the CORDIC that state is no longer reached, so the
-exception no longer weakens the rule. ``fint_pilots_in_order``
-requires the pilots of an estimation pass in index order, first and last
+a position of pilots is open. Every cycle in which the unit is not idle
+counts as busy. ``fint_pilots_in_order`` requires the pilots of an estimation pass in index order, first and last
 flags consistent, one pass per position, ``last_of_pass`` only with ``last``,
 and no pass 1 pilot after the last one. est_chain proves the top-level half of
 ``fint_job_held``, with the invariant ``fint_position_in_run`` (no position

@@ -761,19 +761,6 @@ module ckd_fint
   assign idle_o = !ls_head_valid && !issuing_q && (zero_left_q == '0) && !product_valid_q
       && !(|tree_valid_q) && ramp_idle && !chan_valid_q && slope_idle && resid_idle;
 
-`ifdef FORMAL
-  // Formal builds define SYNTHESIS as well, so this flag has its own guard. Nothing but the slope
-  // CORDIC can be busy while it is set. Since the CORDIC takes the flush and is busy only while
-  // the solve flag is set, the flag no longer marks a reachable busy state.
-  logic slope_angle_only;
-
-  assign slope_angle_only = !ls_head_valid && !issuing_q && (zero_left_q == '0) &&
-      !product_valid_q && (tree_valid_q == '0) && ramp_idle && !chan_valid_q && resid_idle &&
-      !u_slope.term_valid_q && !u_slope.sum_valid_q && !u_slope.end_sum_q &&
-      !u_slope.reading_q && !u_slope.norm1_valid_q && !u_slope.norm2_valid_q &&
-      !u_slope.solving_q && !u_slope.scale_valid_q && !u_slope.slope_valid_q;
-`endif
-
 `ifndef SYNTHESIS
   chan_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)

@@ -67,22 +67,21 @@ module fv_fint
   );
 
   fv_fint_lemma u_lemma (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .flush_i           (flush_i),
-      .job_i             (job_i),
-      .ls_valid_i        (ls_valid_i),
-      .ls_ready_i        (ls_ready),
-      .ls_i              (ls_i),
-      .resid_valid_i     (resid_valid_i),
-      .slope_valid_i     (slope_valid),
-      .slope_ready_i     (slope_ready_i),
-      .resid_est_valid_i (resid_est_valid),
-      .chan_valid_i      (chan_valid),
-      .chan_ready_i      (chan_ready_i),
-      .chan_i            (chan),
-      .idle_i            (idle),
-      .slope_angle_only_i(u_fint.slope_angle_only)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .job_i            (job_i),
+      .ls_valid_i       (ls_valid_i),
+      .ls_ready_i       (ls_ready),
+      .ls_i             (ls_i),
+      .resid_valid_i    (resid_valid_i),
+      .slope_valid_i    (slope_valid),
+      .slope_ready_i    (slope_ready_i),
+      .resid_est_valid_i(resid_est_valid),
+      .chan_valid_i     (chan_valid),
+      .chan_ready_i     (chan_ready_i),
+      .chan_i           (chan),
+      .idle_i           (idle)
   );
 
   // Invariants that make fint_slope_once and fint_est_ends inductive. The slope and ends tasks

@@ -19,8 +19,7 @@ module fv_fint_lemma
     input logic  chan_valid_i,
     input logic  chan_ready_i,
     input chan_t chan_i,
-    input logic  idle_i,
-    input logic  slope_angle_only_i
+    input logic  idle_i
 );
 
   // idle in the last cycle, with neither input offered
@@ -70,8 +69,7 @@ module fv_fint_lemma
 
   // job fields that the unit copies, held from a cycle in which it is busy, is offered an input
   // or has a position open to the next; the filter coefficients are left out, because the bank
-  // is copied while the job runs and steers no control, and so is a slope angle that ends alone
-  // after a flush, because its result is dropped
+  // is copied while the job runs and steers no control
   typedef struct packed {
     prb_t prb_start;
     prb_t prb_count;
@@ -100,8 +98,7 @@ module fv_fint_lemma
 
   always_ff @(posedge clk_i) begin
     job_past_q <= job;
-    job_used_q <= rst_ni && ((!idle_i && !slope_angle_only_i) || ls_valid_i || resid_valid_i ||
-        (next_index_q != '0));
+    job_used_q <= rst_ni && (!idle_i || ls_valid_i || resid_valid_i || (next_index_q != '0));
   end
 
   fv_claim #(

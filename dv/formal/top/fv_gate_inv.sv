@@ -158,7 +158,7 @@ module fv_gate_inv
       // every unit is empty outside the run window
       dmrs_idle_outside : assert (run_window || unit_idle_i[UnitDmrs]);
       ls_idle_outside : assert (run_window || unit_idle_i[UnitLs]);
-      fint_idle_outside : assert (run_window || unit_idle_i[UnitFint] || u_fint.slope_angle_only);
+      fint_idle_outside : assert (run_window || unit_idle_i[UnitFint]);
       tint_idle_outside : assert (run_window || unit_idle_i[UnitTint]);
       cov_idle_outside : assert (run_window || unit_idle_i[UnitCov]);
       wgt_idle_outside : assert (run_window || unit_idle_i[UnitWgt]);

@@ -23,22 +23,21 @@ bind ckd_top fv_ls_lemma #(
 bind ckd_top fv_fint_lemma #(
     .Assume(1'b1)
 ) u_fv_fint_lemma (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .flush_i           (u_fint.flush_i),
-    .job_i             (job),
-    .ls_valid_i        (ls_valid),
-    .ls_ready_i        (ls_ready),
-    .ls_i              (ls),
-    .resid_valid_i     (resid_valid),
-    .slope_valid_i     (slope_valid),
-    .slope_ready_i     (slope_ready),
-    .resid_est_valid_i (resid_est_valid),
-    .chan_valid_i      (chan_valid),
-    .chan_ready_i      (chan_ready),
-    .chan_i            (chan),
-    .idle_i            (unit_idle[UnitFint]),
-    .slope_angle_only_i(u_fint.slope_angle_only)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .flush_i          (u_fint.flush_i),
+    .job_i            (job),
+    .ls_valid_i       (ls_valid),
+    .ls_ready_i       (ls_ready),
+    .ls_i             (ls),
+    .resid_valid_i    (resid_valid),
+    .slope_valid_i    (slope_valid),
+    .slope_ready_i    (slope_ready),
+    .resid_est_valid_i(resid_est_valid),
+    .chan_valid_i     (chan_valid),
+    .chan_ready_i     (chan_ready),
+    .chan_i           (chan),
+    .idle_i           (unit_idle[UnitFint])
 );
 bind ckd_top fv_dmrs_lemma #(
     .Assume(1'b1)
