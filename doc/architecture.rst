@@ -328,8 +328,8 @@ RAM wrappers need two words.
 Filter and ramp restore in ckd_fint
 -----------------------------------
 
-The pilot window holds the seven pilot indices around the filtered one, every
-layer and antenna, in flops. A push writes the newest pilot into one cell of a
+The pilot window of ckd_fint_filter holds the seven pilot indices around the
+filtered one, every layer and antenna, in flops. A push writes the newest pilot into one cell of a
 ring, and each cell's coefficient follows its tap. A column is issued one
 antenna per cycle, so 56 multipliers (seven taps, four layers, real and
 imaginary part) serve all four antennas in the four cycles that a type 1

@@ -91,7 +91,7 @@ design, with the make target that ran them.
        assertion.
      - Top-level case ``case_lanes_4x4_then_2x1`` against the model, which
        computes each job alone. In every simulation the assertions
-       ``disabled_lane_zero`` (ckd_cov, ckd_fint, ckd_fint_resid,
+       ``disabled_lane_zero`` (ckd_cov, ckd_fint_filter, ckd_fint_resid,
        ckd_fint_slope), ``disabled_term_zero`` (ckd_cov_resid),
        ``disabled_layer_zero`` (ckd_eq) and ``disabled_antenna_zero``
        (ckd_eq_layer) check that a disabled lane adds zero.

@@ -760,10 +760,10 @@ ckd_dmrs    ``g_held`` in ckd_dmrs_cinit and ckd_dmrs_gold, the operands of an
 ckd_ls      ``g_slope_held``, the slope of a disabled layer; ``g_held``, the
             ramp phase and rotator operands of a slot without used layers and
             each unused antenna rotator
-ckd_fint    ``window_held``, every FIR window cell of a disabled lane;
-            ``filtered_held``, the filtered estimate of a disabled layer;
-            ``factor_held`` in ckd_fint_ramp, both ramp factors of a disabled
-            layer
+ckd_fint    ``window_held`` in ckd_fint_filter, every FIR window cell of a
+            disabled lane; ``filtered_held`` in ckd_fint_filter, the filtered
+            estimate of a disabled layer; ``factor_held`` in ckd_fint_ramp,
+            both ramp factors of a disabled layer
 ckd_tint    ``operands_held``, the antenna slots of the correlation and power
             multipliers, loaded only from enabled lanes
 ckd_cov     ``g_held`` in ckd_cov_resid, the residual pipeline of a disabled
@@ -785,7 +785,7 @@ ckd_llr     ``g_held``, the input registers and demapper operands and products
 ==========  ==================================================================
 
 The assertions that a disabled lane adds zero (DR-6) are
-``disabled_lane_zero`` (ckd_cov, ckd_fint, ckd_fint_resid, ckd_fint_slope,
+``disabled_lane_zero`` (ckd_cov, ckd_fint_filter, ckd_fint_resid, ckd_fint_slope,
 ckd_ls, ckd_tint), ``disabled_term_zero`` (ckd_cov_resid),
 ``disabled_layer_zero`` (ckd_eq, ckd_llr, ckd_tint_cfo) and
 ``disabled_antenna_zero`` (ckd_eq_layer).
@@ -1476,9 +1476,9 @@ named:
 
 Verilator 5.052 counts no taken arm of an ``if`` whose body is a ``return``
 inside a function. The functions of ckd_cmul, ckd_cov_resid, ckd_eq_layer,
-ckd_fint, ckd_fint_rotate, ckd_ls_despread, ckd_tdec, ckd_tdec_pkg,
-ckd_wgt_ldl, ckd_wgt_pkg, ckd_wgt_seq and ckd_wgt_subst return inside an
-``if``, so their branch figures are lower than what the tests reach.
+ckd_fint, ckd_fint_filter, ckd_fint_rotate, ckd_ls_despread, ckd_tdec,
+ckd_tdec_pkg, ckd_wgt_ldl, ckd_wgt_pkg, ckd_wgt_seq and ckd_wgt_subst return
+inside an ``if``, so their branch figures are lower than what the tests reach.
 
 The covergroups have 208 bins, and 206 are hit (``make coverage``). The two
 left are waived in ``dv/tb/coverage_waivers.txt``: an abort in the solves

@@ -31,9 +31,7 @@ module ckd_fint
   localparam int unsigned NumAntennas = Cfg.NumAntennas;
   localparam int unsigned NumLayers = Cfg.NumLayers;
   localparam int unsigned CenterTap = FirTaps / 2;
-  localparam int unsigned LastTap = FirTaps - 1;
   localparam int unsigned EdgeLimit = 3;
-  localparam int unsigned SlopeCells = 2;
   localparam int unsigned PilotSlots = 2;
   // every position has M columns, so four positions of 819 need 12 bits
   localparam int unsigned ColumnWidth = 12;
@@ -42,16 +40,12 @@ module ckd_fint
   localparam int unsigned ResidDepth = 128;
   localparam int unsigned ProductWidth = 32;
   localparam int unsigned SumWidth = ProductWidth + 2;
-  localparam int unsigned CoefShift = 15;
   localparam int unsigned AntennaWidth = 2;
   localparam int unsigned EdgeWidth = 2;
   localparam int unsigned SetWidth = $clog2(FirSets);
-  localparam int unsigned TapWidth = $clog2(FirTaps);
   localparam logic [MaxAntennas-1:0] AntennaMask = MaxAntennas'((1 << NumAntennas) - 1);
-  localparam logic signed [ProductWidth+1:0] Half = (ProductWidth + 2)'(1 << (CoefShift - 1));
 
   typedef logic signed [15:0] part_t;
-  typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
   typedef cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] column_t;
@@ -239,6 +233,7 @@ module ckd_fint
   logic [PilotIndexWidth-1:0] remaining;
   logic [EdgeWidth-1:0] left_edge;
   logic [EdgeWidth-1:0] right_edge;
+  logic [SetWidth-1:0] set;
   prb_t column_prb;
 
   assign issue_now = issuing_q && fir_go;
@@ -264,6 +259,7 @@ module ckd_fint
       EdgeWidth'(EdgeLimit) : EdgeWidth'(column_pilot);
   assign right_edge = (remaining >= PilotIndexWidth'(EdgeLimit)) ?
       EdgeWidth'(EdgeLimit) : EdgeWidth'(remaining);
+  assign set = {left_edge, right_edge};
   assign third = ((column_pilot == '0) || (third_q == 2'd2)) ? 2'd0 : third_q + 1'b1;
   assign column_prb = (column_pilot == '0) ? '0 : next_prb_q;
 
@@ -345,156 +341,86 @@ module ckd_fint
     end
   end
 
-  // pilot window, d[m-3] to d[m+3]
-  // the window is a ring of cells, so a push writes one cell and the six older
-  // pilots stay still, and each cell's coefficient follows its tap instead
-  column_t [FirTaps-1:0] window_q;
-  logic [FirTaps-1:0] window_valid_q;
-  logic [TapWidth-1:0] newest_q;
-  logic [TapWidth-1:0] previous_q;
-  logic [TapWidth-1:0] write_cell;
-  coef_t [FirTaps-1:0] coef_q;
-  coef_t [FirTaps-1:0] set_coef;
-  logic [SetWidth-1:0] set;
+  // pilot window, fir products and adder tree
+  localparam int unsigned TreeStages = 2;
 
-  assign set = {left_edge, right_edge};
-  assign set_coef = job_i.fir_coef[set];
-  assign write_cell = (newest_q == TapWidth'(LastTap)) ? '0 : newest_q + 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_valid_q <= '0;
-      newest_q       <= '0;
-      previous_q     <= '0;
-    end else if (flush_i) begin
-      window_valid_q <= '0;
-      newest_q       <= '0;
-      previous_q     <= '0;
-    end else if (push) begin
-      if (push_first) begin
-        window_valid_q <= '0;
-      end
-      window_valid_q[write_cell] <= !zero_push;
-      newest_q <= write_cell;
-      previous_q <= newest_q;
-    end
-  end
-
-  for (genvar cell_index = 0; cell_index < FirTaps; cell_index++) begin : g_cell
-    localparam logic [TapWidth:0] CellPlusLast = (TapWidth + 1)'(cell_index + LastTap);
-
-    logic [  TapWidth:0] tap_sum;
-    logic [TapWidth-1:0] tap;
-
-    // tap of this cell_index once the push has written the newest pilot
-    assign tap_sum = CellPlusLast - (TapWidth + 1)'(write_cell);
-    assign tap = (tap_sum >= (TapWidth + 1)'(FirTaps)) ?
-        TapWidth'(tap_sum - (TapWidth + 1)'(FirTaps)) : TapWidth'(tap_sum);
-
-    always_ff @(posedge clk_i) begin
-      if (push && push_pass2 && opens) begin
-        coef_q[cell_index] <= set_coef[tap];
-      end
-    end
-
-    for (genvar l = 0; l < NumLayers; l++) begin : g_layer
-      for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
-        always_ff @(posedge clk_i) begin
-          if (push && !zero_push && (write_cell == TapWidth'(unsigned'(cell_index))) && lane_en[l][a]) begin
-            window_q[cell_index][l][a] <= ls_head.h[l][a];
-          end
-        end
-      end
-    end
-  end
-
-  // fir products, one antenna of every layer and cell per cycle
-  // In pass 1 the multipliers of cells 0 and 1 form the slope's correlation of
-  // the newest pilot with the one before it, so the slope has none of its own.
-
-  cplx16_t [MaxLayers-1:0] later;
-  cplx16_t [MaxLayers-1:0] earlier;
-  logic [FirTaps-1:0][NumLayers-1:0] tap_mask;
-  logic [FirTaps-1:0][NumLayers-1:0] tap_mask_q;
-  logic [FirTaps-1:0][NumLayers-1:0] product_en;
-  product_t [FirTaps-1:0][NumLayers-1:0] product_re_q;
-  product_t [FirTaps-1:0][NumLayers-1:0] product_im_q;
   logic product_valid_q;
   logic [AntennaWidth-1:0] product_antenna_q;
   info_t product_info_q;
+  logic [TreeStages-1:0] tree_valid_q;
+  logic [TreeStages-1:0][AntennaWidth-1:0] tree_antenna_q;
+  info_t [TreeStages-1:0] tree_info_q;
+  logic [MaxLayers-1:0][ProductWidth-1:0] real_real;
+  logic [MaxLayers-1:0][ProductWidth-1:0] imag_imag;
+  logic [MaxLayers-1:0][ProductWidth-1:0] imag_real;
+  logic [MaxLayers-1:0][ProductWidth-1:0] real_imag;
+  cplx16_t [NumLayers-1:0] filtered;
 
-  // the antenna is picked first, so the slope's two pilots share those muxes
-  cplx16_t [FirTaps-1:0][NumLayers-1:0] cell_sample;
+  ckd_fint_filter #(
+      .Cfg         (Cfg),
+      .ProductWidth(ProductWidth)
+  ) u_filter (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .fir_coef_i       (job_i.fir_coef),
+      .set_i            (set),
+      .layer_en_i       (layer_en_q),
+      .antenna_en_i     (antenna_en_q),
+      .lane_en_i        (lane_en),
+      .go_i             (fir_go),
+      .push_i           (push),
+      .first_i          (push_first),
+      .zero_i           (zero_push),
+      .load_i           (push && push_pass2 && opens),
+      .pilot_i          (ls_head.h),
+      .issue_i          (issue_now),
+      .pass2_i          (info_q.pass2),
+      .antenna_i        (antenna_q),
+      .product_valid_i  (product_valid_q),
+      .product_antenna_i(product_antenna_q),
+      .tree_valid_i     (tree_valid_q[0]),
+      .real_real_o      (real_real),
+      .imag_imag_o      (imag_imag),
+      .imag_real_o      (imag_real),
+      .real_imag_o      (real_imag),
+      .filtered_o       (filtered)
+  );
 
-  always_comb begin
-    for (int unsigned t = 0; t < FirTaps; t++) begin
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        cell_sample[t][l] = window_q[t][l][antenna_q];
-      end
-    end
-    later   = '0;
-    earlier = '0;
-    for (int unsigned l = 0; l < NumLayers; l++) begin
-      later[l]   = cell_sample[newest_q][l];
-      earlier[l] = cell_sample[previous_q][l];
+  // antenna and column tags of the adder tree
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_valid_q <= 1'b0;
+      tree_valid_q    <= '0;
+    end else if (flush_i) begin
+      product_valid_q <= 1'b0;
+      tree_valid_q    <= '0;
+    end else if (fir_go) begin
+      product_valid_q <= issue_now && info_q.pass2;
+      tree_valid_q    <= {tree_valid_q[TreeStages-2:0], product_valid_q};
     end
   end
 
-  always_comb begin
-    for (int unsigned t = 0; t < FirTaps; t++) begin
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        tap_mask[t][l] = window_valid_q[t] && layer_en_q[l] && antenna_en_q[antenna_q];
-        if (info_q.pass2) begin
-          product_en[t][l] = issue_now && tap_mask[t][l];
-        end else begin
-          product_en[t][l] = issue_now && (t < SlopeCells) && layer_en_q[l];
-        end
+  always_ff @(posedge clk_i) begin
+    if (fir_go) begin
+      if (issue_now && info_q.pass2) begin
+        product_antenna_q <= antenna_q;
+        product_info_q    <= info_q;
       end
-    end
-  end
-
-  for (genvar t = 0; t < FirTaps; t++) begin : g_tap
-    for (genvar l = 0; l < NumLayers; l++) begin : g_layer
-      part_t   factor;
-      cplx16_t sample;
-
-      if (t < SlopeCells) begin : g_shared
-        assign factor = info_q.pass2 ? coef_q[t] : ((t == 0) ? earlier[l].i : earlier[l].q);
-        assign sample = info_q.pass2 ? cell_sample[t][l] : later[l];
-      end else begin : g_filter
-        assign factor = coef_q[t];
-        assign sample = cell_sample[t][l];
+      if (product_valid_q) begin
+        tree_antenna_q[0] <= product_antenna_q;
+        tree_info_q[0]    <= product_info_q;
       end
-
-      always_ff @(posedge clk_i) begin
-        if (product_en[t][l]) begin
-          product_re_q[t][l] <= product_t'(factor) * product_t'($signed(sample.i));
-          product_im_q[t][l] <= product_t'(factor) * product_t'($signed(sample.q));
-        end
+      if (tree_valid_q[0]) begin
+        tree_antenna_q[1] <= tree_antenna_q[0];
+        tree_info_q[1]    <= tree_info_q[0];
       end
     end
   end
 
   // timing slope, pass 1
-  logic slope_idle;
+  logic   slope_idle;
   slope_t slope;
-  logic [MaxLayers-1:0][ProductWidth-1:0] real_real;
-  logic [MaxLayers-1:0][ProductWidth-1:0] imag_imag;
-  logic [MaxLayers-1:0][ProductWidth-1:0] imag_real;
-  logic [MaxLayers-1:0][ProductWidth-1:0] real_imag;
-
-  always_comb begin
-    real_real = '0;
-    imag_imag = '0;
-    imag_real = '0;
-    real_imag = '0;
-    for (int unsigned l = 0; l < NumLayers; l++) begin
-      real_real[l] = product_re_q[0][l];
-      imag_real[l] = product_im_q[0][l];
-      real_imag[l] = product_re_q[1][l];
-      imag_imag[l] = product_im_q[1][l];
-    end
-  end
 
   ckd_fint_slope #(
       .Cfg(Cfg)
@@ -519,77 +445,6 @@ module ckd_fint
   );
 
   assign slope_o = slope;
-
-  // adder tree over two stages
-  // Each half of the taps is summed as two pairs of products and their sum,
-  // two adds deep, so the tree needs one register stage fewer than pairwise.
-  localparam int unsigned TreeStages = 2;
-
-  logic [TreeStages-1:0] tree_valid_q;
-  logic [TreeStages-1:0][AntennaWidth-1:0] tree_antenna_q;
-  info_t [TreeStages-1:0] tree_info_q;
-  product_t [FirTaps-1:0][NumLayers-1:0] add_re;
-  product_t [FirTaps-1:0][NumLayers-1:0] add_im;
-  sum_t [NumLayers-1:0][1:0] half_re_q;
-  sum_t [NumLayers-1:0][1:0] half_im_q;
-  cplx16_t [NumLayers-1:0] filtered_q;
-
-  // disabled lanes and pilots outside the allocation add zero
-  always_comb begin
-    for (int unsigned t = 0; t < FirTaps; t++) begin
-      for (int unsigned l = 0; l < NumLayers; l++) begin
-        add_re[t][l] = tap_mask_q[t][l] ? product_re_q[t][l] : product_t'(0);
-        add_im[t][l] = tap_mask_q[t][l] ? product_im_q[t][l] : product_t'(0);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      product_valid_q <= 1'b0;
-      tree_valid_q    <= '0;
-    end else if (flush_i) begin
-      product_valid_q <= 1'b0;
-      tree_valid_q    <= '0;
-    end else if (fir_go) begin
-      product_valid_q <= issue_now && info_q.pass2;
-      tree_valid_q    <= {tree_valid_q[TreeStages-2:0], product_valid_q};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fir_go) begin
-      if (issue_now && info_q.pass2) begin
-        product_antenna_q <= antenna_q;
-        product_info_q    <= info_q;
-        tap_mask_q        <= tap_mask;
-      end
-      if (product_valid_q) begin
-        tree_antenna_q[0] <= product_antenna_q;
-        tree_info_q[0]    <= product_info_q;
-        for (int unsigned l = 0; l < NumLayers; l++) begin
-          half_re_q[l][0] <= (sum_t'(add_re[0][l]) + sum_t'(add_re[1][l]))
-              + (sum_t'(add_re[2][l]) + sum_t'(add_re[3][l]));
-          half_im_q[l][0] <= (sum_t'(add_im[0][l]) + sum_t'(add_im[1][l]))
-              + (sum_t'(add_im[2][l]) + sum_t'(add_im[3][l]));
-          half_re_q[l][1] <= (sum_t'(add_re[4][l]) + sum_t'(add_re[5][l]))
-              + (sum_t'(add_re[LastTap][l]) + Half);
-          half_im_q[l][1] <= (sum_t'(add_im[4][l]) + sum_t'(add_im[5][l]))
-              + (sum_t'(add_im[LastTap][l]) + Half);
-        end
-      end
-      if (tree_valid_q[0]) begin
-        tree_antenna_q[1] <= tree_antenna_q[0];
-        tree_info_q[1]    <= tree_info_q[0];
-        for (int unsigned l = 0; l < NumLayers; l++) begin
-          if (layer_en_q[l]) begin
-            filtered_q[l].i <= saturate((half_re_q[l][0] + half_re_q[l][1]) >>> CoefShift);
-            filtered_q[l].q <= saturate((half_im_q[l][0] + half_im_q[l][1]) >>> CoefShift);
-          end
-        end
-      end
-    end
-  end
 
   // channel estimates
   logic out_valid;
@@ -626,9 +481,9 @@ module ckd_fint
         // the even column of a type 2 pair waits in the output register
         if (out_write[a]) begin
           if (out_info.pair) begin
-            chan_q[l][a] <= filtered_q[l];
+            chan_q[l][a] <= filtered[l];
           end else if (out_info.chan) begin
-            chan_q[l][a] <= type2_q ? pair_sum(chan_q[l][a], filtered_q[l]) : filtered_q[l];
+            chan_q[l][a] <= type2_q ? pair_sum(chan_q[l][a], filtered[l]) : filtered[l];
           end
         end
       end
@@ -717,7 +572,7 @@ module ckd_fint
       .valid_i        (out_valid),
       .antenna_i      (out_antenna),
       .column_i       (out_info.column),
-      .filtered_i     (filtered_q),
+      .filtered_i     (filtered),
       .write_o        (column_write),
       .column_o       (column_written),
       .slice_o        (column_slice),
@@ -791,16 +646,6 @@ module ckd_fint
       < {1'b0, floor} + (ColumnWidth + 1)'(Slots))
   else $error("ckd_fint: column %0d overwrites a column still needed", column_written);
 
-  for (genvar t = 0; t < FirTaps; t++) begin : g_tap_check
-    for (genvar l = 0; l < NumLayers; l++) begin : g_layer
-      disabled_lane_zero :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        product_valid_q && !(layer_en_q[l] && antenna_en_q[product_antenna_q])
-        |-> (add_re[t][l] == '0) && (add_im[t][l] == '0))
-      else $error("ckd_fint: disabled lane of layer %0d adds a product", l);
-    end
-  end
-
   for (genvar l = 0; l < MaxLayers; l++) begin : g_chan_check
     for (genvar a = 0; a < MaxAntennas; a++) begin : g_antenna
       chan_disabled_lane_zero :
@@ -808,41 +653,6 @@ module ckd_fint
         chan_valid_o && !(job_i.layer_enable[l] && job_i.antenna_enable[a])
         |-> chan_o.h[l][a] == '0)
       else $error("ckd_fint: disabled lane %0d/%0d carries a channel estimate", l, a);
-    end
-  end
-
-  // operands of disabled lanes hold
-  for (genvar l = 0; l < NumLayers; l++) begin : g_held
-    cplx16_t filtered_past_q;
-    logic layer_held_q;
-
-    always_ff @(posedge clk_i) begin
-      filtered_past_q <= filtered_q[l];
-      layer_held_q <= rst_ni && !layer_en_q[l];
-    end
-
-    filtered_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      layer_held_q |-> filtered_q[l] == filtered_past_q)
-    else $error("ckd_fint: disabled layer %0d rotate operand moved", l);
-
-    for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
-      cplx16_t [FirTaps-1:0] window_past_q;
-      logic lane_held_q;
-
-      always_ff @(posedge clk_i) begin
-        for (int unsigned t = 0; t < FirTaps; t++) begin
-          window_past_q[t] <= window_q[t][l][a];
-        end
-        lane_held_q <= rst_ni && !lane_en[l][a];
-      end
-
-      for (genvar t = 0; t < FirTaps; t++) begin : g_window
-        window_held :
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-          lane_held_q |-> window_q[t][l][a] == window_past_q[t])
-        else $error("ckd_fint: disabled lane %0d/%0d filter operand moved", l, a);
-      end
     end
   end
 

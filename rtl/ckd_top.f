@@ -25,6 +25,7 @@ ckd_fint_slope.sv
 ckd_fint_resid.sv
 ckd_fint_rotate.sv
 ckd_fint_ramp.sv
+ckd_fint_filter.sv
 ckd_fint.sv
 ckd_tint_cfo.sv
 ckd_tint.sv

@@ -9,7 +9,7 @@ FINT_JOBS ?= 16
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_sincos.sv \
            $(RTL)/ckd_lzc.sv $(RTL)/ckd_cordic.sv $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_fifo.sv \
            $(RTL)/ckd_fint_slope.sv $(RTL)/ckd_fint_resid.sv $(RTL)/ckd_fint_rotate.sv $(RTL)/ckd_fint_ramp.sv \
-           $(RTL)/ckd_fint.sv
+           $(RTL)/ckd_fint_filter.sv $(RTL)/ckd_fint.sv
 MODELS  := $(MACROS)/fakeregfile_32x46.v $(MACROS)/fakeregfile_64x64.v \
            $(MACROS)/fakeregfile_128x64.v
 BENCH   := tb_ckd_fint.sv
