@@ -272,6 +272,16 @@ leaves free.
 Ramp rotation in ckd_ls
 -----------------------
 
+ckd_ls places two modules of its own. ``ckd_ls_rotate`` contains the ramp
+rotators, their shared sine table, the two stages in which a second layer's
+values wait, and the layer choice at the input. It takes the entering RE,
+the tags of stages 0 to 3 and the stage 2 grid values, and returns every
+layer's rotated values at stage 8. One ``ckd_ls_despread`` per layer then
+despreads in frequency and over the symbols of a pair, with its chunk RAM.
+ckd_ls keeps the handshakes, the slope, the PRB and pilot index stages, the
+sequence multiply of a build with one rotator slot, and the LS and residual
+outputs.
+
 Layers 0 and 1 share one ramp rotator per antenna, and layers 2 and 3
 another. The two slots read their ramps from one sine table instance with an
 angle per slot. A layer has a pilot on every other RE in type 1 and

@@ -757,9 +757,9 @@ Unit        Assertions and the operands they check
 ==========  ==================================================================
 ckd_dmrs    ``g_held`` in ckd_dmrs_cinit and ckd_dmrs_gold, the operands of an
             unused lane
-ckd_ls      ``g_slope_held``, the slope of a disabled layer; ``g_held``, the
-            ramp phase and rotator operands of a slot without used layers and
-            each unused antenna rotator
+ckd_ls      ``g_slope_held``, the slope of a disabled layer; ``g_held`` in
+            ckd_ls_rotate, the ramp phase and rotator operands of a slot
+            without used layers and each unused antenna rotator
 ckd_fint    ``window_held``, every FIR window cell of a disabled lane;
             ``filtered_held``, the filtered estimate of a disabled layer;
             ``factor_held`` in ckd_fint_ramp, both ramp factors of a disabled

@@ -20,6 +20,7 @@ ckd_dmrs_jump.sv
 ckd_dmrs_seq.sv
 ckd_dmrs.sv
 ckd_ls_despread.sv
+ckd_ls_rotate.sv
 ckd_ls.sv
 ckd_fint_slope.sv
 ckd_fint_resid.sv

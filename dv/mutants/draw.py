@@ -20,7 +20,7 @@ UNITS = {
              "ckd_dma_pack.sv", "ckd_dma_write.sv", "ckd_dma_seq.sv"], "dv/unit/dma"),
     "dmrs": (["ckd_dmrs.sv", "ckd_dmrs_cinit.sv", "ckd_dmrs_gold.sv", "ckd_dmrs_jump.sv",
               "ckd_dmrs_seq.sv"], "dv/unit/dmrs"),
-    "ls": (["ckd_ls.sv", "ckd_ls_despread.sv"], "dv/unit/ls"),
+    "ls": (["ckd_ls.sv", "ckd_ls_despread.sv", "ckd_ls_rotate.sv"], "dv/unit/ls"),
     "fint": (["ckd_fint.sv", "ckd_fint_slope.sv", "ckd_fint_resid.sv"], "dv/unit/fint"),
     "tint": (["ckd_tint.sv", "ckd_tint_cfo.sv"], "dv/unit/tint"),
     "cov": (["ckd_cov.sv", "ckd_cov_resid.sv", "ckd_cov_norm.sv"], "dv/unit/cov"),

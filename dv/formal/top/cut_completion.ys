@@ -10,7 +10,7 @@ select -set kept @kept @reads r:MEMID=*u_wgt.u_ldl.pass_q* %i %u
 select -set kept @kept @reads r:MEMID=*u_resid.u_delay* %i %u
 select -set kept @kept @reads r:MEMID=$auto$proc_rom* %i %u
 select -set products t:$mul
-select -set index @products a:src=ckd_ls.sv:289* %i @products a:src=ckd_fint.sv:149* %i %u
+select -set index @products a:src=ckd_ls.sv:274* %i @products a:src=ckd_fint.sv:149* %i %u
 select -set index @index @products a:src=ckd_fint_resid.sv:11[78]* %i %u
 # The products are picked by source line, so a line that moves must stop the build instead
 # of cutting a product that steers the job.

@@ -6,7 +6,8 @@ SEEDS   ?= 1 2 3
 JOBS    ?= 24
 
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_cmul.sv $(RTL)/ckd_sincos.sv $(RTL)/ckd_skid.sv \
-           $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_ls_despread.sv $(RTL)/ckd_ls.sv
+           $(RTL)/ckd_ram_1r1w.sv $(RTL)/ckd_ls_despread.sv $(RTL)/ckd_ls_rotate.sv \
+           $(RTL)/ckd_ls.sv
 BENCH   := tb_ckd_ls.sv
 BINARY  := $(BUILD)/obj_dir/Vtb_ckd_ls
 
