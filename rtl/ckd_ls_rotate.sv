@@ -352,27 +352,6 @@ module ckd_ls_rotate
         endcase
       end
     end
-
-`ifndef SYNTHESIS
-    logic [3:0] take_second_in_q;
-
-    always_ff @(posedge clk_i) begin
-      if (advance) begin
-        take_second_in_q <= {take_second_in_q[2:0], take_second_in};
-      end
-    end
-
-    rotator_free :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance |-> !(first_in.present && second_in.present && !(SeqSlot && dfts_i)))
-    else $error("ckd_ls_rotate: rotator slot %0d asked for two layers at once", slot);
-
-    ramp_for_layer :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      advance && !(SeqSlot && dfts_i) && (first_in.present || second_in.present)
-        |-> take_second == take_second_in_q[3])
-    else $error("ckd_ls_rotate: rotator slot %0d looked up the other layer's ramp", slot);
-`endif
   end
 
   ckd_sincos #(
@@ -388,6 +367,31 @@ module ckd_ls_rotate
   assign seq_ls_o = slot_out[RotateSlots-1];
 
 `ifndef SYNTHESIS
+  for (genvar slot = 0; slot < RotateSlots; slot++) begin : g_slot_check
+    localparam bit SeqSlot = (NumLayers > 2) && (slot == RotateSlots - 1);
+
+    logic [3:0] take_second_in_q;
+
+    always_ff @(posedge clk_i) begin
+      if (advance) begin
+        take_second_in_q <= {take_second_in_q[2:0], g_slot[slot].take_second_in};
+      end
+    end
+
+    rotator_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance |-> !(g_slot[slot].first_in.present && g_slot[slot].second_in.present &&
+          !(SeqSlot && dfts_i)))
+    else $error("ckd_ls_rotate: rotator slot %0d asked for two layers at once", slot);
+
+    ramp_for_layer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      advance && !(SeqSlot && dfts_i) &&
+        (g_slot[slot].first_in.present || g_slot[slot].second_in.present)
+        |-> g_slot[slot].take_second == take_second_in_q[3])
+    else $error("ckd_ls_rotate: rotator slot %0d looked up the other layer's ramp", slot);
+  end
+
   for (genvar slot = 0; slot < RotateSlots; slot++) begin : g_held
     localparam int unsigned First = 2 * slot;
     localparam int unsigned Second = 2 * slot + 1;
