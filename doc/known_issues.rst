@@ -103,12 +103,14 @@ Weaknesses
 * Means over counts that are not powers of two (N = 3 or 273, for example)
   are up to about 7e-5 low, because the reciprocal is exact only at powers
   of two.
-* The model case has not run on the ckd_fint and ckd_wgt netlists,
-  because they were synthesized too late for it. The netlists of the top's
-  own logic and of the whole ckd_top have not been simulated, because ckd_top
-  was not synthesized on the present RTL. A whole ckd_top netlist in one Verilator
-  build is expected to need more memory than the build machines have, since
-  the ckd_tdec netlist alone (193,351 cells) took 5.4 GB.
+* ``make gate-sim`` has not run the model case on the ckd_cmd, ckd_dmrs,
+  ckd_dma, ckd_ls, ckd_tint, ckd_cov, ckd_wgt, ckd_eq and ckd_llr netlists of
+  the present ``make synth``, nor the reset check on those netlists but
+  ckd_wgt, nor the view comparison on any netlist, for lack of build-machine
+  time (see `Netlist runs` in the verification chapter).
+* The whole ckd_top netlist has not been simulated. From the unit runs its
+  reset check in Icarus would need about 14 GB and its Verilator build more
+  than the 24 GB of the build machines.
 * The reset check watches the control outputs at the ports only. An unknown
   unit idle flag or clock enable that reaches no port is not caught by it.
   A probe of those nets found them known after reset for the cmd, dmrs, tint,

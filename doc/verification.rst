@@ -1496,71 +1496,132 @@ been measured on the present RTL, so no figure is given.
 Netlist runs
 ------------
 
-.. list-table:: Netlist runs (``make gate-sim``), one unit netlist in place of its RTL
+The netlists are those of ``make synth``, which maps every unit and the top's
+own logic on its own and joins them into ``ckd_top`` (see the synthesis
+chapter). Each row below is one ``GATE_PARTS`` entry, a unit or ``glue`` with
+the rest of ckd_top in RTL or ``top`` alone, and gives the results of
+``gate-sim-<part>-tb``,
+``gate-sim-<part>-reset`` and ``gate-sim-<part>-views``. A row holds the
+figures of one netlist and is replaced whole when that netlist is made again.
+A time is the wall-clock time of the whole target, flat view and Verilator
+build included, and a peak is the resident memory of its largest process.
+
+.. list-table:: Netlist runs (``make gate-sim``)
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 10 10 14 14 12 12 16
 
    * - ``GATE_PARTS``
+     - Cells
      - Model case ``one_prb``
+     - Model case time, peak
+     - Reset from X
+     - Reset time, peak
      - Views: output bits, toggled, mismatches
-     - Reset from X under Icarus
-   * - ``dmrs``
+   * - ``glue``
+     - 46
      - PASS
-     - 66, 11, 0
+     - 2 min 21 s, 1.7 GB
      - PASS
+     - 1 min 58 s, 0.9 GB
+     - not run
    * - ``cmd``
-     - PASS
-     - 3,746, 37, 0
-     - PASS
+     - 32,533
+     - not run
+     -
+     - not run
+     -
+     - not run
+   * - ``dmrs``
+     - 21,307
+     - not run
+     -
+     - not run
+     -
+     - not run
    * - ``dma``
-     - PASS
-     - 1,284, 674, 0
-     - PASS
+     - 64,411
+     - not run
+     -
+     - not run
+     -
+     - not run
    * - ``ls``
-     - PASS
-     - 737, 4, 0
-     - PASS
-   * - ``tdec``
-     - PASS
-     - 810, 0, 0
-     - PASS
-   * - ``tint``
-     - PASS
-     - 1,157, 573, 0 on the RTL before the leaf flush
-     - PASS
-   * - ``cov``
-     - PASS
+     - 113,355
      - not run
-     - PASS
-   * - ``llr``
-     - PASS
-     - 519, 79, 0 on the RTL before the leaf flush
-     - PASS
+     -
+     - not run
+     -
+     - not run
    * - ``fint``
-     - not run
-     - not run
+     - 241,683
      - PASS
-   * - ``eq``
+     - 15 min 0 s, 6.6 GB
      - PASS
+     - 2 min 33 s, 3.3 GB
      - not run
-     - PASS
+   * - ``tint``
+     - 77,179
+     - not run
+     -
+     - not run
+     -
+     - not run
+   * - ``cov``
+     - 158,168
+     - not run
+     -
+     - not run
+     -
+     - not run
    * - ``wgt``
+     - 339,699
      - not run
-     - not run
+     -
      - PASS
-   * - ``glue``, ``top``
-     - not run, ckd_top not synthesized
+     - 2 min 19 s, 4.0 GB
      - not run
+   * - ``eq``
+     - 186,390
+     - not run
+     -
+     - not run
+     -
+     - not run
+   * - ``tdec``
+     - 193,351
+     - PASS
+     - 13 min 15 s, 5.1 GB
+     - PASS
+     - 1 min 23 s, 2.7 GB
+     - not run
+   * - ``llr``
+     - 120,527
+     - not run
+     -
+     - not run
+     -
+     - not run
+   * - ``top``
+     - 1,548,649
+     - not run
+     -
+     - not run
+     -
      - not run
 
-The model case takes 3,485 cycles on every netlist, as on the RTL, and runs
-in under 3 s. A build takes 5 to 12 minutes and up to 5.4 GB (ckd_tdec), and
-a reset check 1 to 3 minutes and up to 4.1 GB (ckd_wgt). The netlists are those of
-``make synth SYNTH_TOPS=ckd_<unit>``. The whole ckd_top netlist was not
-built, and from the 5.4 GB of the ckd_tdec netlist (193,351 cells) a build
-of it is expected to need more memory than the build machines have, so the
-units are run one at a time. The held-beat tests do not run on a gate-level
-build (see `Netlist simulation`_).
+The model case takes 3,485 cycles on every netlist, as on the RTL. The
+Verilator build takes most of the time and memory of ``gate-sim-<part>-tb``,
+and the Icarus build most of ``gate-sim-<part>-reset``. Over the reset runs
+of ckd_tdec, ckd_fint and ckd_wgt, the Icarus peak grows by about 8.6 GB per
+million netlist cells on top of about 1 GB for the RTL of the other units.
+The whole ckd_top netlist (``top``) has not been simulated. By that growth
+its reset check would need about 14 GB. The Verilator build of the model
+case took 5.1 GB for ckd_tdec and 6.6 GB for ckd_fint, so a build of the
+whole netlist would need more than the 24 GB of the build machines. The
+rows marked not run have not been run on the netlists of the present
+``make synth``.
+The held-beat tests do not run on a gate-level build (see `Netlist
+simulation`_).
 
 Design review
 -------------
