@@ -1549,8 +1549,8 @@ build included, and a peak is the resident memory of its largest process.
      - 113,355
      - not run
      -
-     - not run
-     -
+     - PASS
+     - 1 min 14 s, 2.0 GB
      - not run
    * - ``fint``
      - 241,683
@@ -1563,15 +1563,15 @@ build included, and a peak is the resident memory of its largest process.
      - 77,179
      - not run
      -
-     - not run
-     -
+     - PASS
+     - 1 min 4 s, 1.7 GB
      - not run
    * - ``cov``
      - 158,168
      - not run
      -
-     - not run
-     -
+     - PASS
+     - 1 min 37 s, 2.5 GB
      - not run
    * - ``wgt``
      - 339,699
@@ -1582,10 +1582,10 @@ build included, and a peak is the resident memory of its largest process.
      - not run
    * - ``eq``
      - 186,390
-     - not run
-     -
-     - not run
-     -
+     - PASS
+     - 11 min 20 s, 5.2 GB
+     - PASS
+     - 1 min 29 s, 2.8 GB
      - not run
    * - ``tdec``
      - 193,351
@@ -1598,8 +1598,8 @@ build included, and a peak is the resident memory of its largest process.
      - 120,527
      - not run
      -
-     - not run
-     -
+     - PASS
+     - 1 min 10 s, 2.1 GB
      - not run
    * - ``top``
      - 1,548,649
@@ -1610,16 +1610,18 @@ build included, and a peak is the resident memory of its largest process.
      - not run
 
 The model case takes 3,485 cycles on every netlist, as on the RTL. The
-Verilator build takes most of the time and memory of ``gate-sim-<part>-tb``,
-and the Icarus build most of ``gate-sim-<part>-reset``. Over the reset runs
-of ckd_tdec, ckd_fint and ckd_wgt, the Icarus peak grows by about 8.6 GB per
-million netlist cells on top of about 1 GB for the RTL of the other units.
+Verilator build sets the peak of ``gate-sim-<part>-tb`` and the Icarus build
+that of ``gate-sim-<part>-reset``. Over the unit reset runs the Icarus peak
+grows by about 8.9 GB per million netlist cells, on top of about 1 GB for the
+RTL of the other units.
+
 The whole ckd_top netlist (``top``) has not been simulated. By that growth
 its reset check would need about 14 GB. The Verilator build of the model
 case took 5.1 GB for ckd_tdec and 6.6 GB for ckd_fint, so a build of the
 whole netlist would need more than the 24 GB of the build machines. The
 rows marked not run have not been run on the netlists of the present
 ``make synth``.
+
 The held-beat tests do not run on a gate-level build (see `Netlist
 simulation`_).
 
