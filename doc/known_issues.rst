@@ -104,10 +104,12 @@ Weaknesses
   are up to about 7e-5 low, because the reciprocal is exact only at powers
   of two.
 * ``make gate-sim`` has not run the model case on the ckd_cmd, ckd_dmrs,
-  ckd_dma, ckd_ls, ckd_tint, ckd_cov, ckd_wgt and ckd_llr netlists of the
-  present ``make synth``, nor the reset check on the ckd_dma, ckd_cmd and
-  ckd_dmrs netlists, nor the view comparison on any netlist, for lack of
+  ckd_dma, ckd_ls, ckd_tint, ckd_cov and ckd_llr netlists of the present
+  ``make synth``, nor the view comparison on any netlist, for lack of
   build-machine time (see `Netlist runs` in the verification chapter).
+* The model case cannot be built on the ckd_wgt netlist (339,699 cells),
+  because its Verilator build ran out of memory at 7.6 GB under an 8 GB
+  limit.
 * The whole ckd_top netlist has not been simulated. From the unit runs its
   reset check in Icarus would need about 14 GB and its Verilator build more
   than the 24 GB of the build machines.

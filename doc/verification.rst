@@ -1528,22 +1528,22 @@ build included, and a peak is the resident memory of its largest process.
      - 32,533
      - not run
      -
-     - not run
-     -
+     - PASS
+     - 1 min 6 s, 1.2 GB
      - not run
    * - ``dmrs``
      - 21,307
      - not run
      -
-     - not run
-     -
+     - PASS
+     - 41 s, 1.1 GB
      - not run
    * - ``dma``
      - 64,411
      - not run
      -
-     - not run
-     -
+     - PASS
+     - 1 min 0 s, 1.5 GB
      - not run
    * - ``ls``
      - 113,355
@@ -1575,8 +1575,8 @@ build included, and a peak is the resident memory of its largest process.
      - not run
    * - ``wgt``
      - 339,699
-     - not run
-     -
+     - not run, the build needs more than 8 GB
+     - stopped at 7.6 GB
      - PASS
      - 2 min 19 s, 4.0 GB
      - not run
@@ -1617,8 +1617,9 @@ RTL of the other units.
 
 The whole ckd_top netlist (``top``) has not been simulated. By that growth
 its reset check would need about 14 GB. The Verilator build of the model
-case took 5.1 GB for ckd_tdec and 6.6 GB for ckd_fint, so a build of the
-whole netlist would need more than the 24 GB of the build machines. The
+case took 5.1 GB for ckd_tdec and 6.6 GB for ckd_fint, and for ckd_wgt it
+ran out of memory at 7.6 GB under an 8 GB limit, so a build of the whole
+netlist would need more than the 24 GB of the build machines. The
 rows marked not run have not been run on the netlists of the present
 ``make synth``.
 
