@@ -14,7 +14,7 @@ Features not built
   of ckd_dmrs. The next smallest unit, ckd_dma (about 64,000 cells), would
   need about 27 to 32 GB by the same measures against the 24 GB of the build
   machines, so it was not run.
-* Layout of ``ckd_top``. By the same measure its 1,549,393 cells and macros
+* Layout of ``ckd_top``. By the same measure its 1,555,643 cells and macros
   would need more than 600 GB. Its timing is the ``make synth`` figure before
   placement, so the recovery and removal checks of the synchronized reset are
   timed only in the unit layouts.
@@ -66,15 +66,10 @@ Failing tests
 Missed targets
 --------------
 
-* Size and leakage budget. ``make synth`` gives 1,549,393 cells and macros
-  and 90,433 flip-flops, against the architecture's budget of 1.2 million and
+* Size and leakage budget. ``make synth`` gives 1,555,643 cells and macros
+  and 90,512 flip-flops, against the architecture's budget of 1.2 million and
   80,000. The synthesis chapter gives the figures by unit.
-* ``make synth`` of ``ckd_top`` was not run on the present RTL, because the
-  layout run held the build machine's memory for most of the time. The size
-  and timing figures of the whole block are those of the RTL before the idle
-  terms of ckd_cov and ckd_eq, the busy output of ckd_cordic, the leaf flush
-  and the 17-bit reciprocal.
-* ckd_wgt, the largest unit (340,770 cells), holds its solve state in flops:
+* ckd_wgt, the largest unit (339,699 cells), holds its solve state in flops:
   the substitution accumulators and Z copy (4,416 bits), three LDL solve
   slots (3 × 1,037 bits), the output stage's copy of X (1,280 bits) and the
   build matrices. Each is read and written on several ports in one cycle and

@@ -129,14 +129,13 @@ statistics of a unit are in ``synth_stat.txt`` next to its report.
 Results
 -------
 
-The figures below come from one ``make synth`` run with the settings and
-constraints above. The run read the RTL before the last changes to
-assertions and coverage pragmas, and before one clamp of ckd_llr_report was
-rewritten into a form that computes the same value. The two forms were
-compared by reading, not by an equivalence run. Cells count every instance,
-macros included, and registers count edge-triggered flops. The top's own
-logic (the two flops of the reset synchronizer, ten clock gates and 23 other
-cells) is left out of the unit rows and counted in the total.
+The figures below come from ``make synth`` with the settings and constraints
+above. Cells count every instance, macros included, and registers count
+edge-triggered flops. The top's own logic (the two flops of the reset
+synchronizer, ten clock gates and 23 other cells) is left out of the unit rows
+and counted in the total. A whole run with ``SYNTH_JOBS=2`` takes about
+46 minutes on an eight-core machine and peaks at 7.3 GB, in the yosys run of
+ckd_wgt.
 
 .. list-table:: ``ckd_top`` by unit (``make synth``)
    :header-rows: 1
@@ -149,20 +148,20 @@ cells) is left out of the unit rows and counted in the total.
      - Macros
      - Macro bits
    * - ckd_cmd
-     - 32,533
-     - 8,095
+     - 32,453
+     - 8,087
      - 5,802
      - 3
      - 40,960
    * - ckd_cov
-     - 157,132
-     - 27,839
-     - 7,073
+     - 158,168
+     - 27,969
+     - 7,098
      - 7
      - 188,416
    * - ckd_dma
-     - 64,669
-     - 14,524
+     - 64,411
+     - 14,510
      - 5,942
      - 44
      - 117,248
@@ -173,26 +172,26 @@ cells) is left out of the unit rows and counted in the total.
      - 2
      - 131,072
    * - ckd_eq
-     - 188,020
-     - 46,595
+     - 186,390
+     - 46,483
      - 7,284
      - 28
      - 499,712
    * - ckd_fint
-     - 241,270
-     - 32,776
+     - 244,166
+     - 32,961
      - 12,111
      - 20
      - 98,304
    * - ckd_llr
-     - 120,072
-     - 13,575
-     - 4,993
+     - 120,527
+     - 13,599
+     - 4,991
      - 0
      - 0
    * - ckd_ls
-     - 113,355
-     - 14,536
+     - 117,957
+     - 14,962
      - 10,897
      - 0
      - 0
@@ -203,21 +202,21 @@ cells) is left out of the unit rows and counted in the total.
      - 67
      - 507,904
    * - ckd_tint
-     - 76,879
-     - 37,763
+     - 77,179
+     - 37,795
      - 3,467
      - 13
      - 679,936
    * - ckd_wgt
-     - 340,770
-     - 40,347
-     - 20,807
+     - 339,699
+     - 40,203
+     - 20,863
      - 2
      - 8,192
    * - total
-     - 1,549,393
-     - 286,576
-     - 90,433
+     - 1,555,643
+     - 287,096
+     - 90,512
      - 186
      - 2,271,744
    * - budget
@@ -227,7 +226,7 @@ cells) is left out of the unit rows and counted in the total.
      -
      -
 
-The block is 1.29 times the cell budget and 1.13 times the flip-flop budget,
+The block is 1.30 times the cell budget and 1.13 times the flip-flop budget,
 a missed target listed in the known issues.
 
 .. list-table:: ``ckd_top`` timing before placement (``make synth``)
@@ -237,17 +236,17 @@ a missed target listed in the known issues.
    * - Figure
      - Value
    * - Worst setup slack at WC
-     - 808.2 ps
+     - 782.4 ps
    * - Total negative setup slack
      - 0 ps
    * - Worst hold slack
      - 40.3 ps
    * - Worst clock gate enable slack
-     - 1,666.8 ps
+     - 1,820.9 ps
 
 The block meets 2.78 ns before placement on every timed path. The worst
 register-to-register path runs from the build controller of ckd_wgt into one
-of its lane multipliers, 46 cells deep. No reset net reaches a data pin.
+of its lane multipliers, 50 cells deep. No reset net reaches a data pin.
 
 .. list-table:: Worst setup path into each unit (``make synth``)
    :header-rows: 1
@@ -258,53 +257,53 @@ of its lane multipliers, 46 cells deep. No reset net reaches a data pin.
      - Depth
      - Start and end
    * - ports
-     - 880.8
-     - 24
-     - ``u_dma/u_seq.u_lane.cursor_q[0]$_DFFE_PN0P_/QN`` to ``axi_req_o[79]``
+     - 1,035.5
+     - 15
+     - ``u_dma/u_write.read_pointer_q[7]$_DFFE_PN0P_/QN`` to ``axi_req_o[79]``
    * - ckd_cmd
-     - 1,243.9
-     - 34
-     - ``u_dma/u_seq.u_lane.cursor_q[0]$_DFFE_PN0P_/QN`` to ``u_cmd/u_ring.dring_cons_o[10]$_DFFE_PN0P_/D``
+     - 1,301.4
+     - 16
+     - ``lite_req_i[1]`` to ``u_cmd/u_regs.copy_index_q[4]$_DFFE_PN0P_/D``
    * - ckd_cov
-     - 1,561.4
-     - 31
-     - ``u_cov/u_norm.beat_q[0]$_DFFE_PN0P_/QN`` to ``u_cov/u_norm.g_lane[1].low_q[33]$_DFFE_PP_/D``
+     - 1,580.6
+     - 29
+     - ``u_cov/u_norm.inverse_q[1]$_DFFE_PP_/Q`` to ``u_cov/u_norm.g_lane[1].low_q[30]$_DFFE_PP_/D``
    * - ckd_dma
-     - 1,120.3
-     - 21
-     - ``axi_rsp_i[264]`` to ``u_dma/u_gather.u_lanes.reserved_q[25]$_DFF_PN0_/D``
+     - 1,098.1
+     - 22
+     - ``axi_rsp_i[264]`` to ``u_dma/u_gather.u_lanes.reserved_q[12]$_DFF_PN0_/D``
    * - ckd_dmrs
      - 1,893.6
      - 20
      - ``u_dmrs/u_cinit.g_layer[2].g_lane.low_q[1]$_DFFE_PP_/Q`` to ``u_dmrs/u_cinit.g_layer[2].g_lane.product_q[13]$_DFFE_PP_/D``
    * - ckd_eq
-     - 1,349.9
+     - 1,376.8
      - 18
-     - ``u_cmd/u_seq.job_o[2883]$_DFFE_PP_/Q`` to ``u_eq/g_bank[0].u_meta_ram.g_macro.g_row[0].g_column[0].g_256x34.u_macro/wd_in[10]``
+     - ``u_cmd/u_seq.job_o[2885]$_DFFE_PP_/Q`` to ``u_eq/g_bank[0].u_meta_ram.g_macro.g_row[0].g_column[0].g_256x34.u_macro/wd_in[23]``
    * - ckd_fint
-     - 965.1
-     - 43
-     - ``u_tint/sweep_prb_q[0]$_DFFE_PN0P_/QN`` to ``u_fint/u_ramp.g_restore[2].u_rotate.u_sincos.g_angle[0].g_quarter.cos_q[7]$_SDFFCE_PP1P_/D``
+     - 963.3
+     - 45
+     - ``u_tint/ready_prbs_q[0]$_DFFE_PN0P_/QN`` to ``u_fint/u_ramp.g_restore[0].u_rotate.u_sincos.g_angle[0].g_quarter.sin_q[5]$_SDFFCE_PP1P_/D``
    * - ckd_llr
-     - 1,263.1
-     - 34
-     - ``u_cmd/u_seq.decode_desc_o[262]$_DFFE_PP_/Q`` to ``u_llr/g_layer[0].u_demap.u_product_q[57]$_DFFE_PP_/D``
+     - 1,196.8
+     - 37
+     - ``u_cmd/u_seq.decode_desc_o[389]$_DFFE_PP_/Q`` to ``u_llr/g_layer[2].u_demap.g_dim[0].g_bit[0].product_q[24]$_DFFE_PP_/D``
    * - ckd_ls
-     - 1,448.0
+     - 1,460.5
      - 33
-     - ``u_ls/delay_q[1]$_DFF_PN0_/QN`` to ``u_ls/g_slot[0].phase_low_q[19]$_DFFE_PP_/D``
+     - ``u_ls/delay_q[0]$_DFF_PN0_/QN`` to ``u_ls/u_rotate.g_slot[0].phase_low_q[17]$_DFFE_PP_/D``
    * - ckd_tdec
      - 1,237.8
      - 37
      - ``u_tdec/u_plan.length_o[25]$_SDFF_PN0_/Q`` to ``u_tdec/g_stage[3].u_stage.u_bfly.imag_q[133]$_DFFE_PP_/D``
    * - ckd_tint
-     - 1,251.5
-     - 40
-     - ``u_tint/tag_q[13]$_DFF_PN0_/QN`` to ``u_tint/g_layer[0].product_a_q[25]$_DFFE_PP_/D``
+     - 1,230.1
+     - 35
+     - ``u_tint/tag_q[13]$_DFF_PN0_/QN`` to ``u_tint/g_layer[1].product_b_q[30]$_DFFE_PP_/D``
    * - ckd_wgt
-     - 808.2
-     - 46
-     - ``u_wgt/u_build.u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build.g_lane[2].k1_q[25]$_DFFE_PP_/D``
+     - 782.4
+     - 50
+     - ``u_wgt/u_build.u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build.g_lane[2].k2_q[30]$_DFFE_PP_/D``
 
 Memory choices
 --------------
@@ -398,7 +397,7 @@ synthesis (timing, area and power of ``4_cts_final.rpt``) while the routing
 is still running.
 
 ``ckd_top`` is not placed and routed. The detailed routing of ckd_cmd took
-15.2 GB for 35,849 cells, so the 1,549,393 cells and macros of ``ckd_top``
+15.2 GB for 35,849 cells, so the 1,555,643 cells and macros of ``ckd_top``
 would need more than 600 GB by the same measure, against the 24 GB of the
 build machines. The timing of the whole block is the synthesis
 figure above.

@@ -140,7 +140,7 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL; the whole ckd_top not run | `make gate-sim` |
 | The `one_prb` model case with a netlist in place of its RTL | pass in 3,485 cycles with the netlists of the top's own logic, ckd_fint, ckd_tdec and ckd_eq; the other unit netlists and the whole ckd_top not run | `make gate-sim` |
 | Job after an abort at any point, and jobs after a flush | identical to the model and to the solo run at all 1,901 abort points of 16 runs, and every job of 8 flush runs matches the model | `make tb-abort-sweep` |
-| Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,549,393 cells and macros, 90,433 flip-flops, not yet measured on the present RTL (known issues) | `make synth` |
-| Setup and hold at 2.78 ns before placement | met, worst setup slack 808.2 ps, worst hold slack 40.3 ps, not yet measured on the present RTL | `make synth` |
+| Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,555,643 cells and macros, 90,512 flip-flops (missed, known issues) | `make synth` |
+| Setup and hold at 2.78 ns before placement | met, worst setup slack 782.4 ps, worst hold slack 40.3 ps | `make synth` |
 | ckd_cmd layout at 2.78 ns, routed | setup WNS 517.1 ps (WC), hold WNS 9.3 ps (BC), reset recovery 1,423.1 ps (WC) and removal 69.0 ps (BC), 0 router DRC violations, 2 h 5 min at 15.2 GB peak | `make pnr`, ckd_cmd |
 | ckd_dmrs layout at 2.78 ns, routed | setup WNS 1,018.7 ps (WC), hold WNS 17.6 ps (BC), reset recovery 1,542.2 ps (WC) and removal 45.7 ps (BC), 0 router DRC violations, 2 h 12 min at 10.4 GB peak | `make pnr`, ckd_dmrs |
