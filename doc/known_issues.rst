@@ -53,15 +53,20 @@ Failing tests
   cycles for a one-PRB job is undecided, because its deciding frame needs
   more than 13 GB.
 * ``make formal``, proof ``top`` light. The light job limit of 740 cycles is
-  undecided, because its deciding frame runs out of memory for the class of
-  light jobs, and the run on one descriptor stopped unfinished. The limit is
-  checked in simulation only.
+  undecided. Under a 14 GB limit the run reaches its deciding frame 769 within
+  a minute and is still in it, at 6.0 GB, when the one-hour timeout ends it.
+  The run on one descriptor stopped unfinished. The limit is checked in
+  simulation only.
+* ``make formal``, proof ``top`` phase. The pass 2 bound of 112 cycles is
+  undecided. The run passes frames 0 to 385 of 500 within its 30-minute
+  timeout, at 3.7 GB.
 * The light model starts every storage element without reset at zero, so a
   proof on it would cover only that initial state.
 * The completion cut frees memories by name, and not every freed memory has
   been checked for bits that steer the job.
-* The late-record task of the light proof has no trace, so how close a light
-  job comes to the limit is not shown.
+* The late-record task of the light proof has no trace, because it times
+  out in its deciding frame 729, so how close a light job comes to the limit
+  is not shown by proof.
 
 Missed targets
 --------------

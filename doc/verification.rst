@@ -937,17 +937,20 @@ proof`_). The other proofs are described in the sections named in the table.
    ``top`` completion       one-PRB record within        abc bmc3 to depth 1,132          not run on the present model
                             1,100 cycles (`Completion                                     (``make -C dv/formal/top
                             bound`_)                                                      formal-completion``)
-   ``top`` light bound      light record within 740      abc dc2 and bmc3 to depth 772    FAIL: out of memory in frame 769
-                            cycles (`Light job limit`_)                                   at 5.66 GB (``make -C
+   ``top`` light bound      light record within 740      abc dc2 and bmc3 to depth 772    FAIL: timeout after 3,600 s in
+                            cycles (`Light job limit`_)                                   frame 769, frames to 768 pass, 6.0
+                                                                                          GB under a 14 GB limit (``make -C
                                                                                           dv/formal/top formal-light``)
-   ``top`` light late       a light OK record at 700     as above, deciding frame 729     FAIL: out of memory in frame 729
-                            cycles or later, expected                                     under the 4.5 GB default
+   ``top`` light late       a light OK record at 700     as above, deciding frame 729     FAIL: timeout after 3,600 s in
+                            cycles or later, expected                                     frame 729, no trace, 6.0 GB under a
+                                                                                          14 GB limit
    ``top`` placed_bound,    the two above for one fixed  as above                         FAIL: placed_bound stopped in frame
    placed_late              descriptor                                                    769 at 5.66 GB; placed_late not run
                                                                                           (``formal-light-placed``)
-   ``top`` phase            pass 2 within 112 cycles     abc bmc3 to depth 500            not run on the present harness
-                                                                                          (``make -C dv/formal/top
-                                                                                          formal-phase``)
+   ``top`` phase            pass 2 within 112 cycles     abc bmc3 to depth 500            FAIL: timeout after 1,800 s in
+                                                                                          frame 386, frames to 385 pass, 3.7
+                                                                                          GB under an 8 GB limit (``make -C
+                                                                                          dv/formal/top formal-phase``)
    =======================  ===========================  ===============================  ===================================
 
 Of the 22 gate assertions, gate_inv and est_chain prove 17 unbounded, and the
@@ -1064,7 +1067,10 @@ allows every light descriptor, with memory waits of at most 2 cycles, and
 ``light.sby`` to depth 772 decides the bound in frame 769. The late tasks
 (``LateCount`` 700) expect to fail, and their trace would show a light job
 that both completes and comes within 40 cycles of the limit. ``LIGHT_LIMIT``
-sets the memory limit of both targets (4.5 GB by default). The phases derived
+sets the memory limit of both targets (4.5 GB by default). Under a 14 GB limit
+both tasks reach their deciding frame within a minute and stay in it, at about
+6.0 GB, until the one-hour timeout of ``light.sby``, so the bound is limited by
+solver time and not by memory. The phases derived
 from the RTL for a light job are 52 cycles to the job's start, 294 to the
 first gather of pass 2, 58 for pass 2, 233 for the weights, 68 for detection
 and 13 for the record, 718 in all.
@@ -1683,9 +1689,9 @@ Not run
   the completion bound has not been run on the present model, and the light
   job limit is undecided (see `Proof results`_). The top-level tasks outside ``formal-ci`` are not part of
   ``make test`` because of their run time.
-* The ``phase`` task has not been run on the present harness, and the
-  ``cover``, ``reduced`` and ``pdr`` tasks of ``completion.sby`` are run by
-  hand only. The phase rows of the completion bound are derived, and none is
+* The ``phase`` task reaches frame 385 of 500 within its 30-minute timeout,
+  and the ``cover``, ``reduced`` and ``pdr`` tasks of ``completion.sby`` are
+  run by hand only. The phase rows of the completion bound are derived, and none is
   proven.
 * The ``dmrs_jump`` proof covers start offsets below 64. Larger offsets are
   checked in simulation only.
