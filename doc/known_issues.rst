@@ -103,23 +103,22 @@ Weaknesses
 * Means over counts that are not powers of two (N = 3 or 273, for example)
   are up to about 7e-5 low, because the reciprocal is exact only at powers
   of two.
-* ``make gate-sim`` has not run the model case on the ckd_cmd, ckd_dmrs,
-  ckd_dma, ckd_ls, ckd_tint, ckd_cov and ckd_llr netlists of the present
-  ``make synth``, nor the view comparison on any netlist, for lack of
-  build-machine time (see `Netlist runs` in the verification chapter).
-* The model case cannot be built on the ckd_wgt netlist (339,699 cells),
-  because its Verilator build ran out of memory at 7.6 GB under an 8 GB
-  limit.
+* ``make gate-sim`` has not run the view comparison on the netlists of the
+  present ``make synth``, for lack of build-machine time (see `Netlist runs`
+  in the verification chapter).
+* The model case has not run on the ckd_wgt netlist (339,699 cells). Its
+  Verilator build runs out of memory at 7.6 GB under an 8 GB limit, also
+  with DFG optimisation turned off (``-fno-dfg``).
 * The whole ckd_top netlist has not been simulated. From the unit runs its
   reset check in Icarus would need about 14 GB and its Verilator build more
   than the 24 GB of the build machines.
 * The reset check watches the control outputs at the ports only. An unknown
-  unit idle flag or clock enable that reaches no port is not caught by it.
-  A probe of those nets found them known after reset for the cmd, dmrs, tint,
-  dma, llr, tdec and ls netlists, and it is not part of the target.
-* The view comparison of ``make gate-sim`` toggles few outputs of some units
-  under random inputs (37 of 3,746 for ckd_cmd, 4 of 737 for ckd_ls and none
-  of 810 for ckd_tdec).
+  unit idle flag or clock enable that reaches no port is not caught by it,
+  and no probe of those nets is part of the target.
+* The view comparison of ``make gate-sim`` drives random inputs, under which
+  some units toggle few of their outputs, so a difference between the views
+  can go unseen. Output bits that are unknown in one view are counted apart
+  and do not fail the comparison.
 * The held-beat tests cannot run on a gate-level build, because the ckd_dma
   lane nets they read are constants there.
 * ckd_fint synthesis needs more than a 4.7 GB memory limit (yosys peaks at

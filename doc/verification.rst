@@ -1517,108 +1517,111 @@ build included, and a peak is the resident memory of its largest process.
    * - ``glue``
      - 46
      - PASS
-     - 2 min 21 s, 1.7 GB
+     - 2 min 4 s, 1.7 GB
      - PASS
-     - 1 min 58 s, 0.9 GB
+     - 1 min 19 s, 0.9 GB
      - not run
    * - ``cmd``
-     - 32,533
-     - not run
-     -
+     - 32,453
      - PASS
-     - 1 min 6 s, 1.2 GB
+     - 3 min 2 s, 1.7 GB
+     - PASS
+     - 59 s, 1.2 GB
      - not run
    * - ``dmrs``
      - 21,307
-     - not run
-     -
      - PASS
-     - 41 s, 1.1 GB
+     - 2 min 37 s, 1.7 GB
+     - PASS
+     - 35 s, 1.1 GB
      - not run
    * - ``dma``
      - 64,411
-     - not run
-     -
      - PASS
-     - 1 min 0 s, 1.5 GB
+     - 4 min 7 s, 1.7 GB
+     - PASS
+     - 45 s, 1.4 GB
      - not run
    * - ``ls``
-     - 113,355
-     - not run
-     -
+     - 117,957
      - PASS
-     - 1 min 14 s, 2.0 GB
+     - 7 min 25 s, 3.1 GB
+     - PASS
+     - 1 min 2 s, 2.0 GB
      - not run
    * - ``fint``
-     - 241,683
+     - 244,166
      - PASS
-     - 15 min 0 s, 6.6 GB
+     - 12 min 47 s, 6.6 GB
      - PASS
-     - 2 min 33 s, 3.3 GB
+     - 2 min 24 s, 3.3 GB
      - not run
    * - ``tint``
      - 77,179
-     - not run
-     -
      - PASS
-     - 1 min 4 s, 1.7 GB
+     - 5 min 42 s, 2.2 GB
+     - PASS
+     - 49 s, 1.6 GB
      - not run
    * - ``cov``
      - 158,168
-     - not run
-     -
      - PASS
-     - 1 min 37 s, 2.5 GB
+     - 10 min 33 s, 4.6 GB
+     - PASS
+     - 1 min 8 s, 2.5 GB
      - not run
    * - ``wgt``
      - 339,699
      - not run, the build needs more than 8 GB
-     - stopped at 7.6 GB
+     - stopped after 4 min 39 s at 7.6 GB
      - PASS
-     - 2 min 19 s, 4.0 GB
+     - 1 min 53 s, 3.9 GB
      - not run
    * - ``eq``
      - 186,390
      - PASS
-     - 11 min 20 s, 5.2 GB
+     - 10 min 51 s, 5.2 GB
      - PASS
-     - 1 min 29 s, 2.8 GB
+     - 1 min 21 s, 2.7 GB
      - not run
    * - ``tdec``
      - 193,351
      - PASS
-     - 13 min 15 s, 5.1 GB
+     - 9 min 30 s, 5.1 GB
      - PASS
-     - 1 min 23 s, 2.7 GB
+     - 1 min 26 s, 2.6 GB
      - not run
    * - ``llr``
      - 120,527
-     - not run
-     -
      - PASS
-     - 1 min 10 s, 2.1 GB
+     - 6 min 46 s, 3.2 GB
+     - PASS
+     - 1 min 2 s, 2.0 GB
      - not run
    * - ``top``
-     - 1,548,649
+     - 1,555,654
      - not run
      -
      - not run
      -
      - not run
 
-The model case takes 3,485 cycles on every netlist, as on the RTL. The
+The model case takes 3,485 cycles on every netlist on which it ran. The
 Verilator build sets the peak of ``gate-sim-<part>-tb`` and the Icarus build
-that of ``gate-sim-<part>-reset``. Over the unit reset runs the Icarus peak
-grows by about 8.9 GB per million netlist cells, on top of about 1 GB for the
-RTL of the other units.
+that of ``gate-sim-<part>-reset``. The ckd_fint reset time includes the 46 s
+of ``make gate-rtl``, which the later reset runs reuse. Over the unit reset
+runs the Icarus peak grows by about 9.2 GB per million netlist cells, on top
+of about 0.9 GB for the RTL of the other units. The cell count of ``top`` is
+the sum of the unit and glue netlists that ``make synth`` joins.
 
 The whole ckd_top netlist (``top``) has not been simulated. By that growth
 its reset check would need about 14 GB. The Verilator build of the model
-case took 5.1 GB for ckd_tdec and 6.6 GB for ckd_fint, and for ckd_wgt it
-ran out of memory at 7.6 GB under an 8 GB limit, so a build of the whole
-netlist would need more than the 24 GB of the build machines. The
-rows marked not run have not been run on the netlists of the present
-``make synth``.
+case took 5.2 GB for ckd_eq and 6.6 GB for ckd_fint, and for ckd_wgt it
+needs more than 8 GB even with DFG optimisation turned off (``-fno-dfg``),
+so a build of the whole netlist would need more than the 24 GB of the build
+machines. The view
+comparisons have not been run on these netlists for lack of build-machine
+time.
 
 The held-beat tests do not run on a gate-level build (see `Netlist
 simulation`_).
@@ -1692,6 +1695,7 @@ Not run
 * The accuracy sweeps use only the channels of ``dv/tests/cases/accuracy``.
   The DR-4 criterion runs in the models only, because its channel is not
   among the RTL accuracy cases.
-* ``make gate-sim`` is not in ``make test``. The model case has not run on
-  the ckd_fint and ckd_wgt netlists of the present RTL, and the glue
-  and whole ckd_top netlists have not been simulated (see `Netlist runs`_).
+* ``make gate-sim`` is not in ``make test``. The whole ckd_top netlist has
+  not been simulated, the model case has not run on the ckd_wgt netlist, and
+  the view comparison has not run on the present netlists (see `Netlist
+  runs`_).

@@ -137,8 +137,8 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Gate assertions proved unbounded | 17 of 22 | `make formal` |
 | Completion bound of a one-PRB job, 1,100 cycles | undecided (not rerun on the present RTL) | `make -C dv/formal/top formal-completion` |
 | Completion of a light job (interface chapter), limit 740 cycles | undecided by proof (not rerun on the present RTL); 682 to 708 cycles over 120 seeded jobs | `make -C dv/formal/top formal-light`, `make formal-sim` |
-| Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL; the whole ckd_top not run | `make gate-sim` |
-| The `one_prb` model case with a netlist in place of its RTL | pass in 3,485 cycles with the netlists of the top's own logic, ckd_fint, ckd_tdec and ckd_eq; the other unit netlists and the whole ckd_top not run | `make gate-sim` |
+| Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL, the whole ckd_top not run | `make gate-sim` |
+| The `one_prb` model case with a netlist in place of its RTL | pass in 3,485 cycles with the netlist of the top's own logic and with each unit netlist but that of ckd_wgt in place of its RTL, ckd_wgt (build over 8 GB) and the whole ckd_top not run | `make gate-sim` |
 | Job after an abort at any point, and jobs after a flush | identical to the model and to the solo run at all 1,901 abort points of 16 runs, and every job of 8 flush runs matches the model | `make tb-abort-sweep` |
 | Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,549,393 cells and macros, 90,433 flip-flops, not yet measured on the present RTL (known issues) | `make synth` |
 | Setup and hold at 2.78 ns before placement | met, worst setup slack 808.2 ps, worst hold slack 40.3 ps, not yet measured on the present RTL | `make synth` |
