@@ -1520,7 +1520,7 @@ build included, and a peak is the resident memory of its largest process.
      - 2 min 4 s, 1.7 GB
      - PASS
      - 1 min 19 s, 0.9 GB
-     - not run
+     - PASS, 490, 18, 0 (1 min 50 s, 0.9 GB)
    * - ``cmd``
      - 32,453
      - PASS
@@ -1534,7 +1534,7 @@ build included, and a peak is the resident memory of its largest process.
      - 2 min 37 s, 1.7 GB
      - PASS
      - 35 s, 1.1 GB
-     - not run
+     - PASS, 66, 11, 0 (55 s, 0.3 GB)
    * - ``dma``
      - 64,411
      - PASS
@@ -1620,8 +1620,9 @@ case took 5.2 GB for ckd_eq and 6.6 GB for ckd_fint, and for ckd_wgt it
 needs more than 8 GB even with DFG optimisation turned off (``-fno-dfg``),
 so a build of the whole netlist would need more than the 24 GB of the build
 machines. The view
-comparisons have not been run on these netlists for lack of build-machine
-time.
+comparison has run on the glue and ckd_dmrs netlists only, and the others
+were left out for lack of build-machine time. Its time and peak follow its
+figures.
 
 The held-beat tests do not run on a gate-level build (see `Netlist
 simulation`_).
@@ -1697,5 +1698,5 @@ Not run
   among the RTL accuracy cases.
 * ``make gate-sim`` is not in ``make test``. The whole ckd_top netlist has
   not been simulated, the model case has not run on the ckd_wgt netlist, and
-  the view comparison has not run on the present netlists (see `Netlist
-  runs`_).
+  the view comparison has run on the glue and ckd_dmrs netlists only (see
+  `Netlist runs`_).
