@@ -103,8 +103,8 @@ Weaknesses
 * Means over counts that are not powers of two (N = 3 or 273, for example)
   are up to about 7e-5 low, because the reciprocal is exact only at powers
   of two.
-* ``make gate-sim`` has run the view comparison on the glue and ckd_dmrs
-  netlists only, for lack of build-machine time (see `Netlist runs`
+* ``make gate-sim`` has run the view comparison on the glue, ckd_dmrs and
+  ckd_cmd netlists only, for lack of build-machine time (see `Netlist runs`
   in the verification chapter).
 * The model case has not run on the ckd_wgt netlist (339,699 cells). Its
   Verilator build runs out of memory at 7.6 GB under an 8 GB limit, also
