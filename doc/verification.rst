@@ -1620,9 +1620,9 @@ case took 5.2 GB for ckd_eq and 6.6 GB for ckd_fint, and for ckd_wgt it
 needs more than 8 GB even with DFG optimisation turned off (``-fno-dfg``),
 so a build of the whole netlist would need more than the 24 GB of the build
 machines. The view
-comparison has run on the glue, ckd_dmrs and ckd_cmd netlists only, and the others
-were left out for lack of build-machine time. Its time and peak follow its
-figures.
+comparison has run on the glue, ckd_dmrs and ckd_cmd netlists only, and the
+others were left out for lack of build-machine time. Its time and peak
+follow its figures.
 
 The held-beat tests do not run on a gate-level build (see `Netlist
 simulation`_).
@@ -1698,5 +1698,5 @@ Not run
   among the RTL accuracy cases.
 * ``make gate-sim`` is not in ``make test``. The whole ckd_top netlist has
   not been simulated, the model case has not run on the ckd_wgt netlist, and
-  the view comparison has run on the glue, ckd_dmrs and ckd_cmd netlists only (see
-  `Netlist runs`_).
+  the view comparison has run on the glue, ckd_dmrs and ckd_cmd netlists
+  only (see `Netlist runs`_).
