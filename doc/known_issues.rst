@@ -106,9 +106,10 @@ Weaknesses
 * ``make gate-sim`` has run the view comparison on the glue, ckd_dmrs and
   ckd_cmd netlists only, for lack of build-machine time (see `Netlist runs`
   in the verification chapter).
-* The model case has not run on the ckd_wgt netlist (339,699 cells). Its
-  Verilator build runs out of memory at 7.6 GB under an 8 GB limit, also
-  with DFG optimisation turned off (``-fno-dfg``).
+* The Verilator build of the model case on the ckd_wgt netlist (339,699
+  cells) needs 9.8 GB with DFG optimisation turned off (``-fno-dfg``) and
+  runs out of memory under an 8 GB limit, so it does not fit the smaller
+  build slots.
 * The whole ckd_top netlist has not been simulated. From the unit runs its
   reset check in Icarus would need about 14 GB and its Verilator build more
   than the 24 GB of the build machines.

@@ -1578,8 +1578,8 @@ build included, and a peak is the resident memory of its largest process.
      - not run
    * - ``wgt``
      - 339,699
-     - not run, the build needs more than 8 GB
-     - stopped after 4 min 39 s at 7.6 GB
+     - PASS, with ``GATE_VERILATOR_FLAGS=-fno-dfg``
+     - 15 min 45 s, 9.8 GB
      - PASS
      - 1 min 53 s, 3.9 GB
      - not run
@@ -1622,13 +1622,13 @@ the sum of the unit and glue netlists that ``make synth`` joins.
 
 The whole ckd_top netlist (``top``) has not been simulated. By that growth
 its reset check would need about 14 GB. The Verilator build of the model
-case took 5.2 GB for ckd_eq and 6.6 GB for ckd_fint, and for ckd_wgt it
-needs more than 8 GB even with DFG optimisation turned off (``-fno-dfg``),
+case took 5.2 GB for ckd_eq, 6.6 GB for ckd_fint and 9.8 GB for ckd_wgt,
 so a build of the whole netlist would need more than the 24 GB of the build
-machines. The view
-comparison has run on the glue, ckd_dmrs and ckd_cmd netlists only, and the
-others were left out for lack of build-machine time. Its time and peak
-follow its figures.
+machines. The ckd_wgt build runs out of memory under an 8 GB limit, also
+with DFG optimisation turned off, and passes with ``-fno-dfg`` when 15 GB is
+free. The view comparison has run on the glue, ckd_dmrs and ckd_cmd netlists
+only, and the others were left out for lack of build-machine time. Its time
+and peak follow its figures.
 
 The held-beat tests do not run on a gate-level build (see `Netlist
 simulation`_).
@@ -1703,6 +1703,5 @@ Not run
   The DR-4 criterion runs in the models only, because its channel is not
   among the RTL accuracy cases.
 * ``make gate-sim`` is not in ``make test``. The whole ckd_top netlist has
-  not been simulated, the model case has not run on the ckd_wgt netlist, and
-  the view comparison has run on the glue, ckd_dmrs and ckd_cmd netlists
-  only (see `Netlist runs`_).
+  not been simulated, and the view comparison has run on the glue, ckd_dmrs
+  and ckd_cmd netlists only (see `Netlist runs`_).

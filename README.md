@@ -55,21 +55,29 @@ The known issues chapter lists what does not work yet.
 
 ## Release
 
-This is version 0.1 of the block (the ID register reads 0x434B4401). Both
-layout units, ckd_cmd and ckd_dmrs, are routed clean at 2.78 ns, and the
-known issues list no data corruption or hang. It is not release 1.0, because
-the model case has not run on two of the unit netlists of the present RTL,
-and `make synth` of the whole block has not been run on it. This version lacks the following, each listed in the known issues:
+This is version 1.0 of the block (the ID register reads 0x434B4410). It
+contains every feature above, and with it:
 
-- the model case on the ckd_fint and ckd_wgt netlists, and
-  the top's own logic and the whole ckd_top netlist in simulation;
-- `make synth` figures of the whole block on the present RTL;
-- a decided completion bound, both for the one-PRB job of the heavy
-  harness (1,100 cycles) and for the light job class of the interface
-  chapter (740 cycles, checked in simulation only);
-- proofs of five of the 22 gate assertions (pilot, slope, resid, resid_est
-  and chan), which hold in every simulation;
-- the size and leakage budget of the architecture.
+- the synthesized netlists in simulation: each of the 11 unit netlists and
+  the netlist of the top's own logic, in place of its RTL, passes the
+  `one_prb` model case against the model (`gate-sim-<part>-tb`) and leaves
+  reset from X with every control output known (`gate-sim-<part>-reset`),
+  all under `make gate-sim`;
+- the `make synth` figures of this RTL in the results table and the synthesis
+  chapter;
+- ckd_cmd and ckd_dmrs laid out and routed clean at 2.78 ns (`make pnr`);
+- no data corruption or hang in the known issues.
+
+These stay listed in the known issues:
+
+- the whole ckd_top netlist is not simulated in one piece, because its
+  1,555,643 cells would need about 14 GB in Icarus and more in Verilator;
+- undecided proofs: the completion bound of a one-PRB job (1,100 cycles), the
+  light job limit of the interface chapter (740 cycles, checked in
+  simulation), the pass 2 bound, and five of the 22 gate assertions (pilot,
+  slope, resid, resid_est and chan), which hold in every simulation;
+- the size and leakage budget of the architecture;
+- layout of the units over 40,000 cells and of the whole block.
 
 `make pnr` lays out ckd_cmd and ckd_dmrs, the units under 40,000 cells, as
 tops of their own. The other units and the whole block are synthesized and
@@ -138,7 +146,7 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Completion bound of a one-PRB job, 1,100 cycles | undecided (not rerun on the present RTL) | `make -C dv/formal/top formal-completion` |
 | Completion of a light job (interface chapter), limit 740 cycles | undecided by proof (one-hour timeout in the deciding frame 769, at 6.0 GB); 682 to 708 cycles over 120 seeded jobs | `make -C dv/formal/top formal-light`, `make formal-sim` |
 | Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL, the whole ckd_top not run | `make gate-sim` |
-| The `one_prb` model case with a netlist in place of its RTL | pass in 3,485 cycles with the netlist of the top's own logic and with each unit netlist but that of ckd_wgt in place of its RTL, ckd_wgt (build over 8 GB) and the whole ckd_top not run | `make gate-sim` |
+| The `one_prb` model case with a netlist in place of its RTL | pass in 3,485 cycles with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL (ckd_wgt with `GATE_VERILATOR_FLAGS=-fno-dfg`, 9.8 GB); the whole ckd_top not run | `make gate-sim` |
 | Job after an abort at any point, and jobs after a flush | identical to the model and to the solo run at all 1,901 abort points of 16 runs, and every job of 8 flush runs matches the model | `make tb-abort-sweep` |
 | Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,555,643 cells and macros, 90,512 flip-flops (missed, known issues) | `make synth` |
 | Setup and hold at 2.78 ns before placement | met, worst setup slack 782.4 ps, worst hold slack 40.3 ps | `make synth` |
