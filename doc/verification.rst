@@ -899,17 +899,17 @@ proof`_). The other proofs are described in the sections named in the table.
    ``cmd`` cover            OK, ABORTED of queued and    smtbmc yices to depth 60         PASS, every cover by step 46, in
                             running job, abort miss,                                      10 min 47 s
                             full queue, fatal to idle
-   ``ls`` prove, cover      `Unit lemmas`_ (452 cells)   abc pdr; covers to depth 40      PASS in 2 s (``make formal-ci``)
+   ``ls`` prove, cover      `Unit lemmas`_ (461 cells)   abc pdr; covers to depth 40      PASS in 2 s (``make formal-ci``)
    ``dmrs_gate``            unit lemmas (1,872 cells)    abc pdr; covers to depth 40      PASS in 3 s, cover 19 s
    ``dma_grid``             unit lemmas (9,508 cells)    k-induction to depth 8;          PASS in 88 s, cover 38 s
                                                          covers to depth 40
-   ``fint`` prove, cover    unit lemmas but ends and     abc pdr, 600 s; covers to        PASS in 178 s, cover 37 s
-                            slope (3,252 cells)          depth 40                         (``make -C dv/formal/fint formal``)
-   ``fint`` ends, slope     ``fint_est_ends``,           k-induction to depth 6,          PASS in 15 s and 8 s
+   ``fint`` prove, cover    unit lemmas but ends and     abc pdr, 600 s; covers to        PASS in 89 s, cover 24 s
+                            slope (4,534 cells)          depth 40                         (``make -C dv/formal/fint formal``)
+   ``fint`` ends, slope     ``fint_est_ends``,           k-induction to depth 6,          PASS in 13 s and 3 s
                             ``fint_slope_once``, under   smtbmc yices, 1,800 s each
                             the job and pilot order
                             rules
-   ``top`` gate_inv         15 gate assertions with      k-induction to depth 6           PASS in 51 s (``make -C
+   ``top`` gate_inv         15 gate assertions with      k-induction to depth 6           PASS in 41 s (``make -C
                             invariants (`Gate                                             dv/formal/top formal-inv
                             property`_)                                                   INV_TASKS=gate_inv``)
    ``top`` gate_rest        the other 7 and one          abc pdr, 1,800 s                 FAIL: undecided at pdr frame 36,
