@@ -50,8 +50,9 @@ Failing tests
   * The slope and chan covers have no witness trace, so est_order would be
     possibly vacuous even with its lemmas decided.
 * ``make formal``, proof ``top`` completion. The completion bound of 1,100
-  cycles for a one-PRB job is undecided, because its deciding frame needs
-  more than 13 GB.
+  cycles for a one-PRB job is undecided. Under a 20 GB limit the run reaches
+  its deciding frame 1,129 within two minutes and holds 13.8 GB there. It was
+  stopped unfinished after 25 minutes, before its one-hour timeout.
 * ``make formal``, proof ``top`` light. The light job limit of 740 cycles is
   undecided. Under a 14 GB limit the run reaches its deciding frame 769 within
   a minute and is still in it, at 6.0 GB, when the one-hour timeout ends it.
@@ -120,6 +121,9 @@ Weaknesses
   some units toggle few of their outputs, so a difference between the views
   can go unseen. Output bits that are unknown in one view are counted apart
   and do not fail the comparison.
+* The run time of the ``cmd`` prove task (abc pdr) varies widely. It passes
+  in 3 min 48 s on an idle machine, and has reached its 1,200 s timeout,
+  which fails ``formal-ci``, on a machine short of memory.
 * The held-beat tests cannot run on a gate-level build, because the ckd_dma
   lane nets they read are constants there.
 * ckd_fint synthesis needs more than a 4.7 GB memory limit (yosys peaks at

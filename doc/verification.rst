@@ -894,7 +894,7 @@ proof`_). The other proofs are described in the sections named in the table.
                                                                                           (``make formal-ci``)
    ``dma`` order            W behind AW                  smtbmc yices to depth 14         PASS
    ``dma`` once             write once per job           k-induction to depth 2           PASS in 9 s
-   ``cmd`` prove            `Job queue proof`_           abc pdr on the conjunction,      PASS in 13 min 38 s
+   ``cmd`` prove            `Job queue proof`_           abc pdr on the conjunction,      PASS in 3 min 48 s
                                                          unbounded                        (``make -C dv/formal/cmd formal``)
    ``cmd`` cover            OK, ABORTED of queued and    smtbmc yices to depth 60         PASS, every cover by step 46, in
                             running job, abort miss,                                      10 min 47 s
@@ -934,9 +934,11 @@ proof`_). The other proofs are described in the sections named in the table.
                                                                                           (resid_est) and 20 (chan); bounded
                                                                                           task at frame 80 (``make -C
                                                                                           dv/formal/top formal-gate``)
-   ``top`` completion       one-PRB record within        abc bmc3 to depth 1,132          not run on the present model
-                            1,100 cycles (`Completion                                     (``make -C dv/formal/top
-                            bound`_)                                                      formal-completion``)
+   ``top`` completion       one-PRB record within        abc bmc3 to depth 1,132          FAIL: stopped unfinished after 25
+                            1,100 cycles (`Completion                                     min in frame 1,129, frames to 1,128
+                            bound`_)                                                      pass, 13.8 GB under a 20 GB limit
+                                                                                          (``make -C dv/formal/top
+                                                                                          formal-completion``)
    ``top`` light bound      light record within 740      abc dc2 and bmc3 to depth 772    FAIL: timeout after 3,600 s in
                             cycles (`Light job limit`_)                                   frame 769, frames to 768 pass, 6.0
                                                                                           GB under a 14 GB limit (``make -C
@@ -1457,8 +1459,8 @@ Coverage figures
    ckd_cmd       99.6 % (255)    100.0 % (250)
    ckd_dma       100.0 % (192)   100.0 % (202)
    ckd_dmrs      100.0 % (78)    100.0 % (94)
-   ckd_ls        98.6 % (72)     98.0 % (100)
-   ckd_fint      98.7 % (157)    95.8 % (190)
+   ckd_ls        98.6 % (74)     98.0 % (100)
+   ckd_fint      98.1 % (160)    95.0 % (200)
    ckd_tint      100.0 % (74)    100.0 % (96)
    ckd_cov       95.5 % (110)    98.5 % (134)
    ckd_wgt       97.9 % (331)    94.1 % (322)
@@ -1466,7 +1468,7 @@ Coverage figures
    ckd_tdec      91.5 % (445)    92.0 % (448)
    ckd_llr       100.0 % (123)   97.6 % (124)
    leaf library  94.9 % (333)    95.7 % (464)
-   all RTL       96.8 % (2,251)  96.1 % (2,550)
+   all RTL       96.8 % (2,256)  96.0 % (2,560)
    ============  ==============  ==============
 
 Points left unhit by the top-level tests, and reached by unit benches where
@@ -1690,8 +1692,7 @@ Not run
   present RTL.
 * The gate proof leaves five of 22 assertions unproven, cover_slope has no
   trace, cover_chan and est_lemmas have not been run in their present form,
-  the completion bound has not been run on the present model, and the light
-  job limit is undecided (see `Proof results`_). The top-level tasks outside ``formal-ci`` are not part of
+  and the completion bound and the light job limit are undecided (see `Proof results`_). The top-level tasks outside ``formal-ci`` are not part of
   ``make test`` because of their run time.
 * The ``phase`` task reaches frame 385 of 500 within its 30-minute timeout,
   and the ``cover``, ``reduced`` and ``pdr`` tasks of ``completion.sby`` are
