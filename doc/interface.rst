@@ -101,6 +101,9 @@ data of one client returns in order. At most ``MaxReads`` read bursts and
    * - Sequence reads (DFT-s-OFDM)
      - AR 2
      - up to 16 beats, 4-byte aligned data extracted from whole beats
+   * - PT-RS reads (CP-OFDM)
+     - AR 3
+     - 1 beat, the 32-byte aligned beat that holds one PT-RS RE of one antenna
    * - LLR writes and completion records
      - AW 0
      - LLR bursts of up to 16 beats; a record is one 2-beat burst
@@ -129,6 +132,15 @@ OFDM symbol *l* (0 to 13 within the slot) and carrier-relative subcarrier *k*
 and the symbol stride need only be 4-byte aligned, so rows can be packed (a
 273-PRB row is 13,104 bytes) and each antenna can start at its own offset
 within a 32-byte beat. Only the REs of the job's PRB range and symbols are read.
+
+In a CP-OFDM job with PT-RS, the PT-RS REs of every PT-RS symbol are read once
+more, before the symbol's data. Each PT-RS RE of each antenna in use is one
+single-beat read on ID 3, even where two REs share a beat. The PT-RS REs of a
+symbol are read in the order in which they reach the equalizer (see `PT-RS`_),
+antenna by antenna for each RE. PT-RS symbols are read in increasing order, a
+symbol's reads may start while the data reads of earlier symbols are still
+being issued, and they may start during the job's estimation. The order
+between PT-RS reads and the other reads of the job is otherwise free.
 
 DMRS sequences
 ~~~~~~~~~~~~~~
@@ -161,11 +173,15 @@ Each layer belongs to one of up to four streams (a UE's codeword). Stream *s*
 is written as one contiguous byte array from ``llr_base[s]``, which is 32-byte
 aligned. The array is ordered by RE, then layer, then bit. REs are taken in
 increasing symbol order and, within a symbol, in increasing subcarrier order,
-skipping REs that carry DMRS or belong to a CDM group without data. The layers
-of a stream are taken in increasing layer index. Each LLR is a signed byte
+skipping REs that carry DMRS or belong to a CDM group without data, and
+skipping the PT-RS REs of every PT-RS port of the stream (see `PT-RS`_). A
+PT-RS RE of another stream's port is data for this stream. The layers of a
+stream are taken in increasing layer index. Each LLR is a signed byte
 whose format is given in the numerics chapter. The number of bytes of stream
 *s* is the number of data REs times the stream's layer count times its
-modulation order Qm, and is reported in the record. Every byte of the array is
+modulation order Qm, and is reported in the record. The data REs of a stream
+are counted for that stream alone, so two streams of one job can differ in
+their count when PT-RS is present. Every byte of the array is
 written exactly once per job and no other byte is written.
 
 Descriptor ring
@@ -357,7 +373,63 @@ descriptor with word 0 in bits 31:0.
      - 63:0
      - ``llr_base[s]``
      - LLR base of stream s, 32-byte aligned
-   * - 0x90
+   * - 0x90 + 4p
+     - 0
+     - ``ptrs_port[p].enable``
+     - CP-OFDM PT-RS port p is present
+   * -
+     - 2:1
+     - ``ptrs_port[p].layer``
+     - Layer that carries the port
+   * -
+     - 6:4
+     - ``ptrs_port[p].freq_density``
+     - Frequency density K: 2 or 4
+   * -
+     - 10:8
+     - ``ptrs_port[p].time_density``
+     - Time density L: 1, 2 or 4
+   * -
+     - 15:12
+     - ``ptrs_port[p].re_offset``
+     - Subcarrier k_ref^RE within the PRB, 0 to 11
+   * -
+     - 18:16
+     - ``ptrs_port[p].rb_offset``
+     - PRB offset k_ref^RB, counted from the allocation's first PRB
+   * - 0xA0
+     - 4i
+     - ``ptrs_take[i].take``
+     - Layer i removes the CPE of a PT-RS port
+   * -
+     - 4i+2:4i+1
+     - ``ptrs_take[i].port``
+     - The port whose CPE layer i removes
+   * - 0xA4
+     - 0
+     - ``ptrs_dfts.enable``
+     - DFT-s-OFDM PT-RS is present
+   * -
+     - 7:4
+     - ``ptrs_dfts.groups``
+     - Number of PT-RS groups N_group: 2, 4 or 8
+   * -
+     - 11:8
+     - ``ptrs_dfts.samples``
+     - Samples per group N_samp: 2 or 4
+   * -
+     - 14:12
+     - ``ptrs_dfts.time_density``
+     - Time density L: 1 or 2
+   * -
+     - 17:16
+     - ``ptrs_dfts.cover_index``
+     - Row of the orthogonal cover table of TS 38.211 section 6.4.1.2.1.2
+   * - 0xA8
+     - 15:0
+     - ``ptrs_nid``
+     - PT-RS scrambling identity of a DFT-s-OFDM job
+   * - 0xAC
      -
      -
      - Reserved to 0xFF
@@ -752,6 +824,82 @@ antennas and streams to those in use.
    * - 16
      - ``LLR_ALIGN``
      - LLR bases are 32-byte aligned
+   * - 17
+     - ``PTRS_WAVEFORM``
+     - A DFT-s-OFDM job enables no CP-OFDM PT-RS port and no ``ptrs_take``, and a CP-OFDM job leaves ``ptrs_dfts.enable`` clear
+   * - 18
+     - ``PTRS_PORT_LAYER``
+     - Every enabled port's layer is below ``num_layers``
+   * - 19
+     - ``PTRS_PORT_SHARED``
+     - No two enabled ports name one layer
+   * - 20
+     - ``PTRS_FREQ_DENSITY``
+     - Every enabled port's K is 2 or 4
+   * - 21
+     - ``PTRS_TIME_DENSITY``
+     - Every enabled port's L is 1, 2 or 4, and a DFT-s-OFDM job's L is 1 or 2
+   * - 22
+     - ``PTRS_RB_OFFSET``
+     - Every enabled port's k_ref^RB is below N_RB mod K where that is not zero, and below K where it is (N_RB is ``prb_count``)
+   * - 23
+     - ``PTRS_RE_OFFSET``
+     - Every enabled port's k_ref^RE is a DMRS subcarrier of its layer: with Delta of the layer, (k_ref^RE - Delta) is even for type 1, and k_ref^RE - Delta is 0, 1, 6 or 7 for type 2
+   * - 24
+     - ``PTRS_RE_SHARED``
+     - No two enabled ports of one stream have one k_ref^RE
+   * - 25
+     - ``PTRS_TAKE``
+     - A layer with ``ptrs_take`` set names an enabled port whose layer is in its own stream
+   * - 26
+     - ``PTRS_PATTERN``
+     - A DFT-s-OFDM job with PT-RS has (N_group, N_samp) of (2, 2), (2, 4), (4, 2), (4, 4) or (8, 4)
+   * - 27
+     - ``PTRS_ALLOCATION``
+     - A DFT-s-OFDM job with PT-RS has at least the PRBs of its pattern: 1 for N_group 2 and for (4, 2), 2 for (4, 4) and 4 for (8, 4)
+
+PT-RS
+~~~~~
+
+A CP-OFDM job may carry up to four PT-RS ports. Firmware computes K, L,
+k_ref^RE and k_ref^RB of each port from TS 38.211 section 6.4.1.2.2.1 and
+n_RNTI and writes them to the descriptor, and it names for each layer the port
+whose common phase error (CPE) the layer removes. A job with no enabled port
+and no ``ptrs_take`` bit runs exactly as without PT-RS.
+
+The PT-RS symbols of a port follow the l_ref procedure of TS 38.211 section
+6.4.1.2.2.1, counted from the first symbol of the allocation. A symbol is a
+PT-RS symbol of the port when it is not a DMRS symbol and its distance from
+the latest DMRS symbol before it is a multiple of L. Before the first DMRS
+symbol the distance counts from the first symbol of the allocation, and for a
+double-symbol position the second symbol is the one counted from. In a PT-RS
+symbol, port p occupies subcarrier k_ref^RE of the allocation PRBs
+i·K + k_ref^RB for i = 0, 1, ... below ``prb_count``. These REs carry no data
+for any layer of the stream of the port's layer, and they stay data REs for
+the layers of other streams. The LLR arrays and ``llr_bytes`` count data REs
+only.
+
+The transmitted PT-RS value of port p is r(2m + k') of the DMRS sequence of the
+port's layer in the job's first DMRS symbol at the same subcarrier, without
+the cover codes w_f and w_t, as TS 38.211 section 6.4.1.2.1.1 gives it. The
+block equalizes each PT-RS RE as a data RE of its symbol, correlates the
+port's layer output with the conjugate reference, and takes the angle of the
+sum as the symbol's CPE for the port. A zero sum gives a CPE of 0.
+
+The CPE removed from a data symbol of layer i is that of the port named by
+``ptrs_take[i]``, and none when the bit is clear. The reference points of a
+segment are its DMRS symbols, with a CPE of 0, and the port's PT-RS symbols in
+the segment, with their measured CPE. A data symbol takes the CPE linearly
+interpolated in symbol index between the nearest reference points on either
+side of it, the shorter way round the circle, and beyond the outermost
+reference point on one side it takes the CPE of the nearest one. The numerics
+chapter gives the formats and the rounding.
+
+The PT-RS REs of a symbol reach the equalizer, and the PT-RS reads of
+`Grid`_ are issued, in increasing allocation PRB and, within a PRB, in
+increasing port number. The PT-RS REs of a symbol are measured before the data
+of the first symbol that needs that CPE: the symbol itself, or an earlier
+symbol of the same segment that interpolates towards it.
 
 Slot sequencing
 ~~~~~~~~~~~~~~~
@@ -890,3 +1038,7 @@ Requests that meet
      - Both are served. The read goes first and returns the old value, and the write takes effect two cycles later at the earliest, once the read's data is registered.
    * - W1C write of a status bit in the cycle the block sets it
      - The bit stays set.
+   * - PT-RS ports of two streams on one RE
+     - The RE is no data RE of either stream, and each port measures its own CPE from it.
+   * - Abort while PT-RS reads are outstanding, or while PT-RS REs are being equalized
+     - The PT-RS reads are drained like grid reads, and the job completes as ABORTED. The next job runs as if alone.

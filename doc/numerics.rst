@@ -441,10 +441,53 @@ the CFO of the PRB. The output is 16-bit I and Q per layer in Q3.12, so a
 unit-power constellation has an RMS of 2^12. Each RE carries the sinr of its
 PRB (UQ16.8, 24 bits) per layer.
 
+In a CP-OFDM job with PT-RS, a layer i whose ``ptrs_take`` names port p
+subtracts that port's CPE at the data symbol, ``cpe_p(l_d)``, as a third
+term::
+
+    psi_l = (pr_l(k) - w_nl * (2*l_d - t_s) - cpe_p(l_d)) mod 2^16
+
+A layer without a port, and every layer of a job without PT-RS, keeps the
+rotation above unchanged.
+
 For DFT-s-OFDM the same formulas run per subcarrier before the IDFT, with the
 segment's ib, bb and sinr. ckd_tdec takes the Q3.12 values and delivers the
 unitary IDFT, ``x(n) = (1/sqrt(M_sc)) * sum of X(k)·exp(j2πkn/M_sc)``, in Q3.12
 to ckd_llr.
+
+PT-RS phase
+-----------
+
+A PT-RS RE of port p in symbol l is equalized as a data RE of l with the
+rotation without the CPE term, which gives ``x`` of the port's layer. With the
+reference bits (neg_i, neg_q) of the RE, ``a = 1 - 2·neg_i`` and
+``b = 1 - 2·neg_q``, the symbol's correlation is::
+
+    c_r = sum over the port's PT-RS REs of (Re x · a + Im x · b)
+    c_i = sum over the port's PT-RS REs of (Im x · a - Re x · b)
+
+Each term is exact in 18 bits and a port has at most 137 REs in a symbol, so
+the sums are exact in 26 bits and are kept as signed 32-bit values. The CPE
+is the angle of c as for the CFO::
+
+    s        = max(0, bitlen(mag(c)) - 15)
+    cpe_p(l) = cordic_vector(c_r >>> s, c_i >>> s).angle      (0 when c = 0)
+
+signed 16 bits, full turn 2^16. The reference points of port p in segment s
+are the segment's DMRS symbols with a CPE of 0 and the port's PT-RS symbols
+that belong to segment s with their measured CPE. For a data symbol l_d of
+segment s, r0 is the latest reference point at or before l_d and r1 the
+earliest at or after it. When both exist and differ::
+
+    d           = (cpe_p(r1) - cpe_p(r0)) mod 2^16, read as signed 16 bits
+    f           = round(2^15 · (l_d - r0) / (r1 - r0))            (UQ1.15, constant table)
+    cpe_p(l_d)  = (cpe_p(r0) + rnd(d · f, 15)) mod 2^16
+
+so the interpolation goes the shorter way round the circle, and a difference
+of exactly half a turn goes the negative way. When l_d is itself a reference
+point, or only one of r0 and r1 exists, ``cpe_p(l_d)`` is the CPE of that
+reference point. The table f holds round half up values for the numerator 1
+to 12 and the denominator 2 to 13, and needs no divide on signals.
 
 LLR
 ---

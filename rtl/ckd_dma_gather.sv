@@ -429,6 +429,9 @@ module ckd_dma_gather
         end
       end
       out_q.sc <= segment_out.info.sc_first + index_q;
+      out_q.prb <= '0;
+      out_q.ptrs_port <= '0;
+      out_q.layer_data <= '1;
       out_q.symbol <= segment_out.info.symbol;
       out_q.second <= segment_out.info.second;
       out_q.position <= segment_out.info.position;

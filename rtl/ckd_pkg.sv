@@ -39,6 +39,9 @@ package ckd_pkg;
   localparam int unsigned FirSets = 16;
   localparam int unsigned FirBanks = 2;
   localparam int unsigned MaxQm = 8;
+  localparam int unsigned MaxPtrsPorts = 4;
+  localparam int unsigned PtrsMaxPrbs = (CarrierPrbs + 1) / 2;
+  localparam int unsigned PtrsBufferDepth = MaxPtrsPorts * PtrsMaxPrbs;
 
   localparam int unsigned PrbWidth = 9;
   localparam int unsigned ScWidth = 12;
@@ -47,6 +50,7 @@ package ckd_pkg;
   localparam int unsigned PilotIndexWidth = 10;
   localparam int unsigned StreamBytesWidth = 24;
   localparam int unsigned RingIndexWidth = 16;
+  localparam int unsigned PtrsIndexWidth = 8;
 
   localparam int unsigned BeatBits = 256;
   localparam int unsigned BeatBytes = BeatBits / 8;
@@ -129,6 +133,8 @@ package ckd_pkg;
   typedef logic [SymbolWidth-1:0] symbol_t;
   typedef logic [RingIndexWidth-1:0] ring_index_t;
   typedef logic [1:0] position_t;
+  typedef logic [SymbolsPerSlot-1:0] symbol_mask_t;
+  typedef logic [1:0] ptrs_port_t;
   typedef logic signed [15:0] phase16_t;
   typedef logic signed [23:0] phase24_t;
 
@@ -156,7 +162,8 @@ package ckd_pkg;
   typedef enum logic [1:0] {
     PassEst1 = 2'd0,
     PassEst2 = 2'd1,
-    PassData = 2'd2
+    PassData = 2'd2,
+    PassPtrs = 2'd3
   } pass_e;
 
   typedef enum logic [3:0] {
@@ -184,7 +191,18 @@ package ckd_pkg;
     ErrDftsPrbCount     = 8'd13,
     ErrCovGroup         = 8'd14,
     ErrGridAlign        = 8'd15,
-    ErrLlrAlign         = 8'd16
+    ErrLlrAlign         = 8'd16,
+    ErrPtrsWaveform     = 8'd17,
+    ErrPtrsPortLayer    = 8'd18,
+    ErrPtrsPortShared   = 8'd19,
+    ErrPtrsFreqDensity  = 8'd20,
+    ErrPtrsTimeDensity  = 8'd21,
+    ErrPtrsRbOffset     = 8'd22,
+    ErrPtrsReOffset     = 8'd23,
+    ErrPtrsReShared     = 8'd24,
+    ErrPtrsTake         = 8'd25,
+    ErrPtrsPattern      = 8'd26,
+    ErrPtrsAllocation   = 8'd27
   } error_e;
 
   // descriptor, 256 bytes; word 0 sits at bits 31:0
@@ -203,8 +221,45 @@ package ckd_pkg;
     logic [1:0]  stream;
   } desc_layer_t;
 
+  // pt-rs group from word 36 (0x90)
   typedef struct packed {
-    logic [27:0][31:0] reserved_tail;
+    logic [12:0] reserved_hi;
+    logic [2:0]  rb_offset;
+    logic [3:0]  re_offset;
+    logic        reserved_time;
+    logic [2:0]  time_density;
+    logic        reserved_freq;
+    logic [2:0]  freq_density;
+    logic        reserved_layer;
+    logic [1:0]  layer;
+    logic        enable;
+  } desc_ptrs_port_t;
+
+  typedef struct packed {
+    logic       reserved;
+    ptrs_port_t port;
+    logic       take;
+  } desc_ptrs_take_t;
+
+  typedef struct packed {
+    logic [13:0] reserved_hi;
+    logic [1:0]  cover_index;
+    logic        reserved_time;
+    logic [2:0]  time_density;
+    logic [3:0]  samples;
+    logic [3:0]  groups;
+    logic [2:0]  reserved_enable;
+    logic        enable;
+  } desc_ptrs_dfts_t;
+
+  typedef struct packed {
+    logic [20:0][31:0] reserved_tail;
+    logic [15:0] reserved_w42;
+    logic [15:0] ptrs_nid;
+    desc_ptrs_dfts_t ptrs_dfts;
+    logic [15:0] reserved_w40;
+    desc_ptrs_take_t [MaxLayers-1:0] ptrs_take;
+    desc_ptrs_port_t [MaxPtrsPorts-1:0] ptrs_port;
     addr_t [MaxStreams-1:0] llr_base;
     addr_t seq_base;
     logic [31:0] seq_stride;
@@ -337,6 +392,7 @@ package ckd_pkg;
   localparam int unsigned ReadIdDesc = 0;
   localparam int unsigned ReadIdGrid = 1;
   localparam int unsigned ReadIdSeq = 2;
+  localparam int unsigned ReadIdPtrs = 3;
   localparam int unsigned WriteId = 0;
 
   // default port types; an integrator may pass its own with the same field names
@@ -451,6 +507,29 @@ package ckd_pkg;
     position_t position;
   } job_symbol_t;
 
+  // one cp-ofdm pt-rs port; own_layers are the layers of the port's stream,
+  // for which its REs are not data
+  typedef struct packed {
+    logic enable;
+    logic [1:0] layer;
+    logic [1:0] stream;
+    logic [MaxLayers-1:0] own_layers;
+    logic density4;
+    logic [3:0] re_offset;
+    logic [1:0] rb_offset;
+    prb_t prbs;
+    symbol_mask_t symbols;
+  } job_ptrs_port_t;
+
+  typedef struct packed {
+    logic enable;
+    logic [3:0] groups;
+    logic [2:0] samples;
+    logic [1:0] cover_index;
+    logic [15:0] nid;
+    symbol_mask_t symbols;
+  } job_ptrs_dfts_t;
+
   typedef logic signed [15:0] coef_t;
   typedef coef_t [FirSets-1:0][FirTaps-1:0] coef_bank_t;
 
@@ -494,6 +573,12 @@ package ckd_pkg;
     addr_t seq_base;
     logic [31:0] seq_stride;
     addr_t [MaxStreams-1:0] llr_base;
+    logic ptrs;
+    job_ptrs_port_t [MaxPtrsPorts-1:0] ptrs_port;
+    symbol_mask_t ptrs_symbols;
+    logic [MaxLayers-1:0] ptrs_take;
+    ptrs_port_t [MaxLayers-1:0] ptrs_take_port;
+    job_ptrs_dfts_t ptrs_dfts;
   } job_t;
 
   // cmd to dma and dmrs: one gather per symbol, or per pair for double-symbol dmrs
@@ -531,10 +616,16 @@ package ckd_pkg;
     logic idle;
   } dma_status_t;
 
-  // dma to ls and eq: one RE position
+  // dma to ls and eq: one RE position. A PassPtrs transfer is one PT-RS RE of
+  // ptrs_port at allocation PRB prb, or, with last set, the end of the symbol's
+  // PT-RS REs without an RE. layer_data clears the layers for which a data RE
+  // is a PT-RS RE of their stream.
   typedef struct packed {
     cplx16_t [MaxAntennas-1:0] re;
     sc_t sc;
+    prb_t prb;
+    ptrs_port_t ptrs_port;
+    logic [MaxLayers-1:0] layer_data;
     symbol_t symbol;
     logic second;
     position_t position;
@@ -563,6 +654,16 @@ package ckd_pkg;
   } pilot_t;
 
   typedef struct packed {logic [BeatBits-1:0] data;} seq_fill_t;
+
+  // dmrs to eq, in the order of the PassPtrs grid transfers: the uncovered
+  // reference of one PT-RS RE, or, with last set, the end of the symbol
+  typedef struct packed {
+    logic neg_i;
+    logic neg_q;
+    ptrs_port_t port;
+    symbol_t symbol;
+    logic last;
+  } ptrs_ref_t;
 
   // ls to fint: one pilot index, every layer at its own cdm group; prb counts
   // from the first PRB of the allocation
@@ -657,6 +758,7 @@ package ckd_pkg;
     logic [MaxLayers-1:0][23:0] sinr;
     symbol_t symbol;
     logic data;
+    logic [MaxLayers-1:0] layer_data;
     logic last_of_symbol;
     logic last_of_job;
     report_sums_t sums;
@@ -667,6 +769,7 @@ package ckd_pkg;
   typedef struct packed {
     logic [MaxLayers-1:0][MaxQm-1:0][7:0] llr;
     logic data;
+    logic [MaxLayers-1:0] layer_data;
     logic last_of_job;
   } llr_t;
 
