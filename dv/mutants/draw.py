@@ -65,7 +65,22 @@ SKIP_LINE = re.compile(
 )
 
 
-def candidate_lines(path):
+def added_lines(path, base):
+    """Line numbers of path that are new or changed since the commit base."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "cat-file", "-e", f"{base}:{path.relative_to(ROOT)}"],
+                                   cwd=ROOT, capture_output=True).returncode != 0:
+        return set(range(1, len(path.read_text().splitlines()) + 1))
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(path, only=None):
     lines = path.read_text().splitlines()
     body = []
     in_ports = True
@@ -78,6 +93,8 @@ def candidate_lines(path):
         if stripped.startswith("`ifndef SYNTHESIS"):
             break
         if not stripped or SKIP_LINE.match(text):
+            continue
+        if only is not None and number not in only:
             continue
         if stripped.count(";") > 1 or "assert" in stripped or "rst_ni" in stripped:
             continue
@@ -147,28 +164,36 @@ def main():
                         default="alternate",
                         help="draw every row from this kind of line, and rank the units for "
                              "--extra by their candidates of that kind")
+    parser.add_argument("--since", metavar="COMMIT",
+                        help="draw only from lines added or changed since this commit")
+    parser.add_argument("--units", nargs="+", choices=sorted(UNITS),
+                        help="draw only for these units")
     args = parser.parse_args()
+    units = args.units or list(UNITS)
 
     rows = read_table(args.table)
     taken = {(row["file"], row["old"].strip()) for row in rows}
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
 
     pools = {}
-    for unit, (files, _) in UNITS.items():
+    for unit in units:
+        files = UNITS[unit][0]
         pool = {"control": [], "datapath": []}
         for name in files:
-            for number, kind, operator, old, new in candidate_lines(ROOT / "rtl" / name):
+            path = ROOT / "rtl" / name
+            only = added_lines(path, args.since) if args.since else None
+            for number, kind, operator, old, new in candidate_lines(path, only):
                 if (name, old.strip()) not in taken:
                     pool[kind].append((name, number, operator, old, new))
         pools[unit] = pool
 
     kinds = ("control", "datapath") if args.kind == "alternate" else (args.kind,)
-    sizes = sorted(UNITS, key=lambda unit: -sum(len(pools[unit][kind]) for kind in kinds))
-    counts = {unit: args.per_unit + (1 if unit in sizes[:args.extra] else 0) for unit in UNITS}
+    sizes = sorted(units, key=lambda unit: -sum(len(pools[unit][kind]) for kind in kinds))
+    counts = {unit: args.per_unit + (1 if unit in sizes[:args.extra] else 0) for unit in units}
 
     added = []
     toggle = 0
-    for unit in UNITS:
+    for unit in units:
         wanted = {"control": 0, "datapath": 0}
         for _ in range(counts[unit]):
             if args.kind == "alternate":
