@@ -826,7 +826,7 @@ antennas and streams to those in use.
      - LLR bases are 32-byte aligned
    * - 17
      - ``PTRS_WAVEFORM``
-     - A DFT-s-OFDM job enables no CP-OFDM PT-RS port and no ``ptrs_take``, and a CP-OFDM job leaves ``ptrs_dfts.enable`` clear
+     - A DFT-s-OFDM job enables none of the four CP-OFDM PT-RS ports and sets ``ptrs_take`` on none of its layers, and a CP-OFDM job leaves ``ptrs_dfts.enable`` clear
    * - 18
      - ``PTRS_PORT_LAYER``
      - Every enabled port's layer is below ``num_layers``
@@ -838,13 +838,13 @@ antennas and streams to those in use.
      - Every enabled port's K is 2 or 4
    * - 21
      - ``PTRS_TIME_DENSITY``
-     - Every enabled port's L is 1, 2 or 4, and a DFT-s-OFDM job's L is 1 or 2
+     - Every enabled port's L is 1, 2 or 4, and a DFT-s-OFDM job with ``ptrs_dfts.enable`` set has L 1 or 2
    * - 22
      - ``PTRS_RB_OFFSET``
      - Every enabled port's k_ref^RB is below N_RB mod K where that is not zero, and below K where it is (N_RB is ``prb_count``)
    * - 23
      - ``PTRS_RE_OFFSET``
-     - Every enabled port's k_ref^RE is a DMRS subcarrier of its layer: with Delta of the layer, (k_ref^RE - Delta) is even for type 1, and k_ref^RE - Delta is 0, 1, 6 or 7 for type 2
+     - Every enabled port's k_ref^RE is at most 11 and is a DMRS subcarrier of its layer: with Delta of the layer, k_ref^RE - Delta is even and not negative for type 1, and is 0, 1, 6 or 7 for type 2
    * - 24
      - ``PTRS_RE_SHARED``
      - No two enabled ports of one stream have one k_ref^RE
