@@ -43,6 +43,7 @@ class ChannelConfig:
     amplitude: float = 2048.0
     grid: str = "signal"
     interference_db: Optional[float] = None
+    phase: Optional[dict] = None
 
     @staticmethod
     def from_dict(d):
@@ -113,7 +114,7 @@ def transmit(job, rng, sequences=None):
         count = 0
         for sym in lay.symbols:
             if sym.data:
-                ks = layout.data_subcarriers(job, lay, sym)
+                ks = layout.stream_data_subcarriers(job, lay, sym, layer.stream)
                 b = rng.integers(0, 2, size=len(ks) * layer.qm, dtype=np.uint8)
                 d = modulate(b, layer.qm, count)
                 if job.dfts:
@@ -130,7 +131,40 @@ def transmit(job, rng, sequences=None):
                     grids[index, sym.index, ks] = beta * ((1 - 2.0 * neg_i)
                                                           + 1j * (1 - 2.0 * neg_q)) / np.sqrt(2)
         bits.append(np.concatenate(layer_bits) if layer_bits else np.zeros(0, dtype=np.uint8))
+    insert_ptrs(job, lay, grids)
     return grids, bits
+
+
+def insert_ptrs(job, lay, grids):
+    """PT-RS of every CP-OFDM port on its layer, at the power of a unit-power QPSK symbol."""
+    for port, symbols in lay.ptrs_symbols.items():
+        ks = layout.ptrs_subcarriers(job, port)
+        layer = job.ptrs_port[port].layer
+        neg_i, neg_q = dmrs.ptrs_reference(job, layer, lay.positions[0], ks)
+        value = ((1 - 2.0 * neg_i) + 1j * (1 - 2.0 * neg_q)) / np.sqrt(2)
+        for l in symbols:
+            grids[layer, l, ks] = value
+
+
+def phase_noise(cfg, job, rng):
+    """Common phase error in radians per layer and symbol, one draw per stream."""
+    out = np.zeros((job.num_layers, dmrs.SYMBOLS_PER_SLOT))
+    if not cfg.phase:
+        return out
+    kind = cfg.phase["kind"]
+    symbols = np.arange(dmrs.SYMBOLS_PER_SLOT)
+    per_stream = {}
+    for stream in job.streams():
+        if kind == "uniform":
+            limit = cfg.phase["max_rad"]
+            per_stream[stream] = rng.uniform(-limit, limit, dmrs.SYMBOLS_PER_SLOT)
+        elif kind == "drift":
+            per_stream[stream] = cfg.phase["rad_per_symbol"] * symbols
+        else:
+            raise ValueError(f"unknown phase kind {kind}")
+    for index, layer in enumerate(job.active_layers()):
+        out[index] = per_stream[layer.stream]
+    return out
 
 
 def channel_response(cfg, job, rng):
@@ -163,6 +197,8 @@ def receive(job, cfg, seed, sequences=None):
     rng = np.random.default_rng(seed)
     x, bits = transmit(job, rng, sequences)
     h, phase = channel_response(cfg, job, rng)
+    if cfg.phase:
+        phase = phase * np.exp(1j * phase_noise(cfg, job, rng))
     y = np.einsum("alk,lsk->ask", h, x * phase[:, :, None])
     if cfg.snr_db is not None:
         sigma = np.sqrt(10 ** (-cfg.snr_db / 10) / 2)

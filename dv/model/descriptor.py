@@ -36,11 +36,41 @@ ERR_DFTS_PRB_COUNT = 13
 ERR_COV_GROUP = 14
 ERR_GRID_ALIGN = 15
 ERR_LLR_ALIGN = 16
+ERR_PTRS_WAVEFORM = 17
+ERR_PTRS_PORT_LAYER = 18
+ERR_PTRS_PORT_SHARED = 19
+ERR_PTRS_FREQ_DENSITY = 20
+ERR_PTRS_TIME_DENSITY = 21
+ERR_PTRS_RB_OFFSET = 22
+ERR_PTRS_RE_OFFSET = 23
+ERR_PTRS_RE_SHARED = 24
+ERR_PTRS_TAKE = 25
+ERR_PTRS_PATTERN = 26
+ERR_PTRS_ALLOCATION = 27
+
+MAX_PTRS_PORTS = 4
+PTRS_FREQ_DENSITIES = (2, 4)
+PTRS_TIME_DENSITIES = (1, 2, 4)
+PTRS_DFTS_TIME_DENSITIES = (1, 2)
+# group pattern rows (N_group, N_samp) and the PRBs each needs
+PTRS_DFTS_PATTERNS = {(2, 2): 1, (2, 4): 1, (4, 2): 1, (4, 4): 2, (8, 4): 4}
 
 # bit fields from bit 0 upwards, as laid out in desc_t and record_t of ckd_pkg
 _LAYER_FIELDS = [
     ("stream", 2), (None, 2), ("qm", 4), ("cdm_group", 2), ("delta", 3), (None, 3),
     ("wf_neg", 1), ("wt_neg", 1), ("nscid", 1), (None, 13), ("nid0", 16), ("nid1", 16),
+]
+
+_PTRS_PORT_FIELDS = [
+    ("enable", 1), ("layer", 2), (None, 1), ("freq_density", 3), (None, 1),
+    ("time_density", 3), (None, 1), ("re_offset", 4), ("rb_offset", 3), (None, 13),
+]
+
+_PTRS_TAKE_FIELDS = [("take", 1), ("port", 2), (None, 1)]
+
+_PTRS_DFTS_FIELDS = [
+    ("enable", 1), (None, 3), ("groups", 4), ("samples", 4), ("time_density", 3), (None, 1),
+    ("cover_index", 2), (None, 14),
 ]
 
 _DESC_FIELDS = [
@@ -59,7 +89,11 @@ _DESC_FIELDS = [
     ("grid_base", 64 * MAX_ANTENNAS),
     ("symbol_stride", 32), ("seq_stride", 32), ("seq_base", 64),
     ("llr_base", 64 * MAX_STREAMS),
-    (None, 28 * 32),
+    ("ptrs_port", 32 * MAX_PTRS_PORTS),
+    ("ptrs_take", 4 * MAX_LAYERS), (None, 16),
+    ("ptrs_dfts", 32),
+    ("ptrs_nid", 16), (None, 16),
+    (None, 21 * 32),
 ]
 
 _RECORD_FIELDS = [
@@ -82,8 +116,12 @@ def _offsets(fields):
 _DESC_MAP, _DESC_BITS = _offsets(_DESC_FIELDS)
 _LAYER_MAP, _LAYER_BITS = _offsets(_LAYER_FIELDS)
 _RECORD_MAP, _RECORD_BITS = _offsets(_RECORD_FIELDS)
+_PTRS_PORT_MAP, _PTRS_PORT_BITS = _offsets(_PTRS_PORT_FIELDS)
+_PTRS_TAKE_MAP, _PTRS_TAKE_BITS = _offsets(_PTRS_TAKE_FIELDS)
+_PTRS_DFTS_MAP, _PTRS_DFTS_BITS = _offsets(_PTRS_DFTS_FIELDS)
 assert _DESC_BITS == 8 * DESC_BYTES
 assert _LAYER_BITS == 64
+assert _PTRS_PORT_BITS == 32 and _PTRS_TAKE_BITS == 4 and _PTRS_DFTS_BITS == 32
 assert _RECORD_BITS == 8 * RECORD_BYTES
 
 
@@ -98,6 +136,31 @@ class Layer:
     nscid: int = 0
     nid0: int = 0
     nid1: int = 0
+
+
+@dataclass
+class PtrsPort:
+    enable: int = 0
+    layer: int = 0
+    freq_density: int = 0
+    time_density: int = 0
+    re_offset: int = 0
+    rb_offset: int = 0
+
+
+@dataclass
+class PtrsTake:
+    take: int = 0
+    port: int = 0
+
+
+@dataclass
+class PtrsDfts:
+    enable: int = 0
+    groups: int = 0
+    samples: int = 0
+    time_density: int = 0
+    cover_index: int = 0
 
 
 @dataclass
@@ -132,9 +195,30 @@ class Job:
     seq_stride: int = 0
     seq_base: int = 0
     llr_base: List[int] = field(default_factory=lambda: [0] * MAX_STREAMS)
+    ptrs_port: List[PtrsPort] = field(
+        default_factory=lambda: [PtrsPort() for _ in range(MAX_PTRS_PORTS)])
+    ptrs_take: List[PtrsTake] = field(
+        default_factory=lambda: [PtrsTake() for _ in range(MAX_LAYERS)])
+    ptrs_dfts: PtrsDfts = field(default_factory=PtrsDfts)
+    ptrs_nid: int = 0
 
     def active_layers(self):
         return self.layers[:self.num_layers]
+
+    def ptrs_ports(self):
+        """Indices of the enabled CP-OFDM PT-RS ports."""
+        return [p for p, port in enumerate(self.ptrs_port) if port.enable]
+
+    def has_ptrs(self):
+        return not self.dfts and bool(self.ptrs_ports())
+
+    def port_stream(self, port):
+        return self.layers[self.ptrs_port[port].layer].stream
+
+    def take_port(self, layer):
+        """Port whose CPE the layer removes, or None."""
+        entry = self.ptrs_take[layer]
+        return entry.port if entry.take else None
 
     def streams(self):
         return sorted({lay.stream for lay in self.active_layers()})
@@ -151,21 +235,58 @@ def _get(value, table, name):
     return (value >> offset) & ((1 << width) - 1)
 
 
+# descriptor fields that hold one struct per entry: layout, entry type and entry width
+_GROUPS = {
+    "layers": (_LAYER_FIELDS, _LAYER_MAP, Layer, 64),
+    "ptrs_port": (_PTRS_PORT_FIELDS, _PTRS_PORT_MAP, PtrsPort, 32),
+    "ptrs_take": (_PTRS_TAKE_FIELDS, _PTRS_TAKE_MAP, PtrsTake, 4),
+    "ptrs_dfts": (_PTRS_DFTS_FIELDS, _PTRS_DFTS_MAP, PtrsDfts, 32),
+}
+_WIDE = ("grid_base", "llr_base")
+
+
+def group_used_bits(name):
+    """Bits of one entry of a grouped field that carry a field."""
+    fields, table, _, _ = _GROUPS[name]
+    used = 0
+    for offset, width in table.values():
+        used |= ((1 << width) - 1) << offset
+    return used
+
+
+def _pack_entry(name, entry):
+    fields, table, _, _ = _GROUPS[name]
+    word = 0
+    for field_name, _ in fields:
+        if field_name is not None:
+            word = _put(word, table, field_name, int(getattr(entry, field_name)))
+    return word
+
+
+def _unpack_entry(name, word):
+    fields, table, kind, _ = _GROUPS[name]
+    entry = kind()
+    for field_name, _ in fields:
+        if field_name is not None:
+            setattr(entry, field_name, _get(word, table, field_name))
+    return entry
+
+
 def pack(job):
     """Descriptor as 256 little-endian bytes."""
     value = 0
     for name, _ in _DESC_FIELDS:
-        if name is None or name in ("layers", "grid_base", "llr_base"):
+        if name is None or name in _GROUPS or name in _WIDE:
             continue
         value = _put(value, _DESC_MAP, name, int(getattr(job, name)))
-    layer_bits = 0
-    for index, lay in enumerate(job.layers):
-        word = 0
-        for name, _ in _LAYER_FIELDS:
-            if name is not None:
-                word = _put(word, _LAYER_MAP, name, int(getattr(lay, name)))
-        layer_bits |= word << (64 * index)
-    value = _put(value, _DESC_MAP, "layers", layer_bits)
+    for name, (_, _, _, width) in _GROUPS.items():
+        entries = getattr(job, name)
+        if not isinstance(entries, list):
+            entries = [entries]
+        bits = 0
+        for index, entry in enumerate(entries):
+            bits |= _pack_entry(name, entry) << (width * index)
+        value = _put(value, _DESC_MAP, name, bits)
     value = _put(value, _DESC_MAP, "grid_base",
                  sum(int(b) << (64 * i) for i, b in enumerate(job.grid_base)))
     value = _put(value, _DESC_MAP, "llr_base",
@@ -177,17 +298,15 @@ def unpack(data):
     value = int.from_bytes(bytes(data[:DESC_BYTES]), "little")
     job = Job()
     for name, _ in _DESC_FIELDS:
-        if name is None or name in ("layers", "grid_base", "llr_base"):
+        if name is None or name in _GROUPS or name in _WIDE:
             continue
         setattr(job, name, _get(value, _DESC_MAP, name))
-    layer_bits = _get(value, _DESC_MAP, "layers")
-    for index in range(MAX_LAYERS):
-        word = (layer_bits >> (64 * index)) & ((1 << 64) - 1)
-        lay = Layer()
-        for name, _ in _LAYER_FIELDS:
-            if name is not None:
-                setattr(lay, name, _get(word, _LAYER_MAP, name))
-        job.layers[index] = lay
+    for name, (_, _, _, width) in _GROUPS.items():
+        bits = _get(value, _DESC_MAP, name)
+        count = _DESC_MAP[name][1] // width
+        entries = [_unpack_entry(name, (bits >> (width * i)) & ((1 << width) - 1))
+                   for i in range(count)]
+        setattr(job, name, entries if isinstance(getattr(job, name), list) else entries[0])
     grid = _get(value, _DESC_MAP, "grid_base")
     job.grid_base = [(grid >> (64 * i)) & ((1 << 64) - 1) for i in range(MAX_ANTENNAS)]
     llr = _get(value, _DESC_MAP, "llr_base")
@@ -298,4 +417,56 @@ def validate(job):
         return ERR_GRID_ALIGN
     if any(job.llr_base[s] % 32 for s in job.streams()):
         return ERR_LLR_ALIGN
+    return validate_ptrs(job)
+
+
+def is_dmrs_subcarrier(job, lay, k):
+    """k (0 to 11) is a DMRS subcarrier of the layer within its PRB."""
+    if not 0 <= k < 12:
+        return False
+    if job.dmrs_type2:
+        return k - lay.delta in (0, 1, 6, 7)
+    return (k - lay.delta) % 2 == 0
+
+
+def validate_ptrs(job):
+    ports = [job.ptrs_port[p] for p in job.ptrs_ports()]
+    takes = [job.ptrs_take[i] for i in range(job.num_layers) if job.ptrs_take[i].take]
+    dfts = job.ptrs_dfts
+    if (job.dfts and (ports or takes)) or (not job.dfts and dfts.enable):
+        return ERR_PTRS_WAVEFORM
+    if any(port.layer >= job.num_layers for port in ports):
+        return ERR_PTRS_PORT_LAYER
+    if len({port.layer for port in ports}) != len(ports):
+        return ERR_PTRS_PORT_SHARED
+    if any(port.freq_density not in PTRS_FREQ_DENSITIES for port in ports):
+        return ERR_PTRS_FREQ_DENSITY
+    if any(port.time_density not in PTRS_TIME_DENSITIES for port in ports) \
+            or (job.dfts and dfts.enable and dfts.time_density not in PTRS_DFTS_TIME_DENSITIES):
+        return ERR_PTRS_TIME_DENSITY
+    for port in ports:
+        rest = job.prb_count % port.freq_density
+        if port.rb_offset >= (rest if rest else port.freq_density):
+            return ERR_PTRS_RB_OFFSET
+    if any(not is_dmrs_subcarrier(job, job.layers[port.layer], port.re_offset) for port in ports):
+        return ERR_PTRS_RE_OFFSET
+    seen = set()
+    for port in ports:
+        key = (job.layers[port.layer].stream, port.re_offset)
+        if key in seen:
+            return ERR_PTRS_RE_SHARED
+        seen.add(key)
+    for index in range(job.num_layers):
+        entry = job.ptrs_take[index]
+        if not entry.take:
+            continue
+        port = job.ptrs_port[entry.port]
+        if not port.enable or job.layers[port.layer].stream != job.layers[index].stream:
+            return ERR_PTRS_TAKE
+    if job.dfts and dfts.enable:
+        pattern = (dfts.groups, dfts.samples)
+        if pattern not in PTRS_DFTS_PATTERNS:
+            return ERR_PTRS_PATTERN
+        if job.prb_count < PTRS_DFTS_PATTERNS[pattern]:
+            return ERR_PTRS_ALLOCATION
     return ERR_NONE

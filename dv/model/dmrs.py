@@ -154,11 +154,11 @@ def cdm_group_subcarriers(dmrs_type2, cdm_group):
     return sorted(k for k, _ in pilot_subcarriers(dmrs_type2, delta))
 
 
-def layer_pilots(job, layer, symbol, second):
+def layer_pilots(job, layer, symbol, second, covers=True):
     """QPSK pilot signs of one layer over the allocation of one DMRS symbol.
 
     Returns (subcarrier, neg_i, neg_q) arrays with carrier-relative subcarriers,
-    the w_f and w_t covers already applied.
+    the w_f and w_t covers applied unless covers is false.
     """
     lay = job.layers[layer]
     per_prb = pilots_per_prb(job.dmrs_type2)
@@ -173,10 +173,18 @@ def layer_pilots(job, layer, symbol, second):
         for k, m in pilot_subcarriers(job.dmrs_type2, lay.delta):
             kprime = m % 2
             index = per_prb * prb + m
-            flip = (lay.wf_neg and kprime == 1) ^ (lay.wt_neg and second == 1)
+            flip = covers and ((lay.wf_neg and kprime == 1) ^ (lay.wt_neg and second == 1))
             subcarriers.append(12 * (job.prb_start + prb) + k)
             neg_i.append(int(bits[2 * index]) ^ int(flip))
             neg_q.append(int(bits[2 * index + 1]) ^ int(flip))
     order = np.argsort(subcarriers, kind="stable")
     return (np.array(subcarriers)[order], np.array(neg_i, dtype=np.uint8)[order],
             np.array(neg_q, dtype=np.uint8)[order])
+
+
+def ptrs_reference(job, layer, first_dmrs, subcarriers):
+    """PT-RS signs at carrier subcarriers: the layer's DMRS at l_0 without w_f and w_t."""
+    ks, neg_i, neg_q = layer_pilots(job, layer, first_dmrs, 0, covers=False)
+    where = np.searchsorted(ks, subcarriers)
+    assert np.array_equal(ks[where], subcarriers), "PT-RS RE off the layer's DMRS subcarriers"
+    return neg_i[where], neg_q[where]

@@ -52,7 +52,7 @@ def llr_addresses(job, lay):
         offset = job.llr_base[stream]
         width = sum(job.layers[index].qm for index in layers)
         for sym in lay.data_symbols():
-            count = len(layout.data_subcarriers(job, lay, sym))
+            count = len(layout.stream_data_subcarriers(job, lay, sym, stream))
             rows = offset + width * np.arange(count)[:, None]
             column = 0
             for index in layers:

@@ -40,7 +40,7 @@ def make_job(fields, defaults):
     job = descriptor.Job()
     for key, value in merged.items():
         if key in ("channel", "antenna_offsets", "grid", "grid_prb", "grid_seed",
-                   "reserved_ones"):
+                   "reserved_ones", "ptrs", "ptrs_dfts"):
             continue
         if not hasattr(job, key):
             raise KeyError(f"unknown job field {key}")
@@ -65,7 +65,44 @@ def make_job(fields, defaults):
                 raise KeyError(f"unknown layer field {key}")
             setattr(lay, key, value)
         job.layers[index] = lay
+    set_ptrs(job, merged.get("ptrs"), merged.get("ptrs_dfts"))
     return job, merged
+
+
+def set_ptrs(job, ptrs, dfts):
+    """PT-RS fields from the case schema; values are written as given, valid or not.
+
+    "ptrs" holds "ports", a list of port fields for ports 0 up (enabled unless "enable" is 0),
+    and "take", the port index or null for each layer. Without "take" each port's own layer
+    takes it. "ptrs_dfts" holds the DFT-s-OFDM fields and "nid".
+    """
+    if ptrs:
+        for index, fields in enumerate(ptrs.get("ports", [])):
+            port = descriptor.PtrsPort(enable=1)
+            for key, value in fields.items():
+                if not hasattr(port, key):
+                    raise KeyError(f"unknown PT-RS port field {key}")
+                setattr(port, key, value)
+            job.ptrs_port[index] = port
+        if "take" in ptrs:
+            takes = ptrs["take"]
+        else:
+            takes = [None] * descriptor.MAX_LAYERS
+            for index, port in enumerate(job.ptrs_port):
+                if port.enable and port.layer < descriptor.MAX_LAYERS:
+                    takes[port.layer] = index
+        for layer, port in enumerate(takes):
+            job.ptrs_take[layer] = descriptor.PtrsTake(take=int(port is not None),
+                                                       port=port or 0)
+    if dfts:
+        fields = dict(dfts)
+        job.ptrs_nid = fields.pop("nid", 0)
+        entry = descriptor.PtrsDfts(enable=1)
+        for key, value in fields.items():
+            if not hasattr(entry, key):
+                raise KeyError(f"unknown PT-RS DFT-s-OFDM field {key}")
+            setattr(entry, key, value)
+        job.ptrs_dfts = entry
 
 
 class Allocator:
@@ -151,14 +188,13 @@ def reserved_bits():
     """Every descriptor bit that no field uses, as an integer over the 256 bytes."""
     used = 0
     for name, (offset, width) in descriptor._DESC_MAP.items():
-        if name != "layers":
+        if name not in descriptor._GROUPS:
             used |= ((1 << width) - 1) << offset
-    layer_used = 0
-    for offset, width in descriptor._LAYER_MAP.values():
-        layer_used |= ((1 << width) - 1) << offset
-    layers = descriptor._DESC_MAP["layers"][0]
-    for index in range(descriptor.MAX_LAYERS):
-        used |= layer_used << (layers + 64 * index)
+    for name, (_, _, _, entry_width) in descriptor._GROUPS.items():
+        offset, width = descriptor._DESC_MAP[name]
+        entry_used = descriptor.group_used_bits(name)
+        for index in range(width // entry_width):
+            used |= entry_used << (offset + entry_width * index)
     return ((1 << (8 * descriptor.DESC_BYTES)) - 1) & ~used
 
 

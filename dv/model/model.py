@@ -71,9 +71,10 @@ def stream_layers(job):
 
 def stream_bytes(job):
     lay = layout.build(job)
-    count = sum(len(layout.data_subcarriers(job, lay, s)) for s in lay.data_symbols())
     result = [0] * descriptor.MAX_STREAMS
     for stream, layers in stream_layers(job).items():
+        count = sum(len(layout.stream_data_subcarriers(job, lay, s, stream))
+                    for s in lay.data_symbols())
         result[stream] = count * sum(job.layers[l].qm for l in layers)
     return result
 

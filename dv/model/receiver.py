@@ -7,21 +7,24 @@ compare directly with the fixed-point model.
 
 import numpy as np
 
+import dmrs
 import layout
-from receiver_fixed import NM, Geometry, levels
+from receiver_fixed import NM, Geometry, levels, reference_points, stream_masks
 
 
 def _turn(x):
     return np.exp(2j * np.pi * x)
 
 
-def run(job, y, coefficients, sequences=None, mode="float"):
+def run(job, y, coefficients, sequences=None, mode="float", cpe_correction=True):
     """y[antenna, symbol, subcarrier] complex in grid units."""
     if mode == "fixed":
         import receiver_fixed
         return receiver_fixed.run(job, y, coefficients, sequences)
     if mode != "float":
         raise ValueError(mode)
+    if job.dfts and job.ptrs_dfts.enable:
+        raise NotImplementedError("DFT-s-OFDM PT-RS is not modelled")
     geo = Geometry(job, sequences)
     lay = geo.lay
     na, nl, n = geo.na, geo.nl, job.prb_count
@@ -116,22 +119,49 @@ def run(job, y, coefficients, sequences=None, mode="float"):
     sinr = beta / (1 - beta)
 
     # equalizer and llr
+    def equalize(index, s, ks, cpe):
+        prbs = ks // 12
+        acc = np.einsum("kla,ak->lk", weights[s, prbs], grid[:, index, ks])
+        b = beta[s, prbs].T
+        o = np.where(b > 0, acc / np.where(b > 0, b, 1), 0)
+        x = np.zeros_like(o)
+        for l in range(nl):
+            x[l] = o[l] * _turn(-(slope[l] * ks + w[l, prbs] * (2 * index - geo.times[s])
+                                  + cpe[l]))
+        return x
+
+    # cpe in turns per port and pt-rs symbol
+    segment = {sym.index: sym.position for sym in lay.symbols}
+    cpe = {}
+    if job.has_ptrs():
+        for port, symbols in lay.ptrs_symbols.items():
+            layer = job.ptrs_port[port].layer
+            ks = layout.ptrs_subcarriers(job, port)
+            neg_i, neg_q = dmrs.ptrs_reference(job, layer, lay.positions[0], ks)
+            reference = (1 - 2.0 * neg_i) + 1j * (1 - 2.0 * neg_q)
+            cpe[port] = {}
+            for t in symbols:
+                x = equalize(t, segment[t], ks - first, np.zeros(nl))[layer]
+                c = np.sum(x * np.conj(reference))
+                cpe[port][t] = np.angle(c) / (2 * np.pi) if c != 0 else 0.0
+
     equalized = {}
     llrs = {}
     for sym in lay.data_symbols():
         s = sym.position
         ks = layout.data_subcarriers(job, lay, sym) - first
         prbs = ks // 12
-        acc = np.einsum("kla,ak->lk", weights[s, prbs], grid[:, sym.index, ks])
-        b = beta[s, prbs].T
-        o = np.where(b > 0, acc / np.where(b > 0, b, 1), 0)
-        x = np.zeros_like(o)
+        term = np.zeros(nl)
         for l in range(nl):
-            x[l] = o[l] * _turn(-(slope[l] * ks + w[l, prbs] * (2 * sym.index - geo.times[s])))
+            port = job.take_port(l) if job.has_ptrs() and cpe_correction else None
+            if port is not None:
+                term[l] = interpolate(lay, port, cpe[port], sym)
+        x = equalize(sym.index, s, ks, term)
         if job.dfts:
             x[0] = np.fft.ifft(x[0]) * np.sqrt(len(ks))
         equalized[sym.index] = (x, sinr[s, prbs].T)
-        llrs[sym.index] = [llr_layer(x[l], sinr[s, prbs, l], job.layers[l].qm)
+        keep = stream_masks(job, lay, sym, ks + first)
+        llrs[sym.index] = [llr_layer(x[l][keep[l]], sinr[s, prbs, l][keep[l]], job.layers[l].qm)
                            for l in range(nl)]
 
     # the mean runs over the segments that data symbols use, as in the fixed-point model
@@ -144,7 +174,23 @@ def run(job, y, coefficients, sequences=None, mode="float"):
         "cfo": [np.mean(w[l]) * 2 ** 16 * 28000 / 2 ** 15 for l in range(nl)],
     }
     return {"layout": lay, "equalized": equalized, "llr": llrs, "report": report,
-            "slope": slope, "cfo": w, "hp": hp, "cov": cov, "beta": beta}
+            "slope": slope, "cfo": w, "hp": hp, "cov": cov, "beta": beta, "cpe": cpe}
+
+
+def interpolate(lay, port, measured, sym):
+    """CPE in turns of a data symbol, linear between reference points the shorter way."""
+    points = reference_points(lay, port, sym.position)
+    value = {t: measured.get(t, 0.0) for t in points}
+    before = [t for t in points if t <= sym.index]
+    after = [t for t in points if t >= sym.index]
+    if not before or not after:
+        return value[before[-1] if before else after[0]]
+    r0 = before[-1]
+    r1 = after[0]
+    if r0 == r1:
+        return value[r0]
+    d = (value[r1] - value[r0] + 0.5) % 1.0 - 0.5
+    return value[r0] + d * (sym.index - r0) / (r1 - r0)
 
 
 def _metric(u, q):

@@ -126,6 +126,8 @@ def fir_set(m, count):
 
 
 def run(job, y, coefficients, sequences=None):
+    if job.dfts and job.ptrs_dfts.enable:
+        raise NotImplementedError("DFT-s-OFDM PT-RS is not modelled")
     geo = Geometry(job, sequences)
     lay = geo.lay
     na, nl, n = geo.na, geo.nl, job.prb_count
@@ -324,44 +326,116 @@ def run(job, y, coefficients, sequences=None):
                      dtype=np.int64),
             np.array([[solves[s, prb]["sinr"][l] for l in range(nl)] for prb in range(n)],
                      dtype=np.int64))
+    def equalize(l, index, s, ks, cpe=0):
+        prbs = ks // 12
+        wr, wi, exps, ibs, bbs, _ = tables[s]
+        acc_r = np.zeros(len(ks), dtype=np.int64)
+        acc_i = np.zeros(len(ks), dtype=np.int64)
+        for a in range(na):
+            pr_, pi_ = cmul(wr[prbs, l, a], wi[prbs, l, a], yr[a, index, ks],
+                            yi[a, index, ks], 33, 0)
+            acc_r += pr_
+            acc_i += pi_
+        e = exps[prbs, l] - 20
+        ur = sat(shr(acc_r, e), 24)
+        ui = sat(shr(acc_i, e), 24)
+        ib = ibs[prbs, l]
+        bb = bbs[prbs, l] - 1
+        o_r = sat(shr(ur * ib, bb), 16)
+        o_i = sat(shr(ui * ib, bb), 16)
+        phase = (slope[l] * ks) & MASK24
+        pr = (((1 << 7) - phase) & MASK24) >> 8
+        psi = (pr - w[l, prbs] * (2 * index - geo.times[s]) - cpe) & 0xFFFF
+        c, sn = rot(psi)
+        return cmul(o_r, o_i, c, sn, 16, 15)
+
+    cpe = ptrs_phase(job, lay, first, equalize)
+
     equalized = {}
     llrs = {}
     for sym in lay.data_symbols():
         s = sym.position
         ks = layout.data_subcarriers(job, lay, sym) - first
         prbs = ks // 12
-        wr, wi, exps, ibs, bbs, sinrs = tables[s]
+        sinrs = tables[s][5]
         xr = np.zeros((nl, len(ks)), dtype=np.int64)
         xi = np.zeros((nl, len(ks)), dtype=np.int64)
         for l in range(nl):
-            acc_r = np.zeros(len(ks), dtype=np.int64)
-            acc_i = np.zeros(len(ks), dtype=np.int64)
-            for a in range(na):
-                pr_, pi_ = cmul(wr[prbs, l, a], wi[prbs, l, a], yr[a, sym.index, ks],
-                                yi[a, sym.index, ks], 33, 0)
-                acc_r += pr_
-                acc_i += pi_
-            e = exps[prbs, l] - 20
-            ur = sat(shr(acc_r, e), 24)
-            ui = sat(shr(acc_i, e), 24)
-            ib = ibs[prbs, l]
-            bb = bbs[prbs, l] - 1
-            o_r = sat(shr(ur * ib, bb), 16)
-            o_i = sat(shr(ui * ib, bb), 16)
-            phase = (slope[l] * ks) & MASK24
-            pr = (((1 << 7) - phase) & MASK24) >> 8
-            psi = (pr - w[l, prbs] * (2 * sym.index - geo.times[s])) & 0xFFFF
-            c, sn = rot(psi)
-            xr[l], xi[l] = cmul(o_r, o_i, c, sn, 16, 15)
+            port = job.take_port(l) if job.has_ptrs() else None
+            term = 0 if port is None else interpolate(lay, port, cpe[port], sym)
+            xr[l], xi[l] = equalize(l, sym.index, s, ks, term)
         if job.dfts:
             xr[0], xi[0] = tdec.idft(xr[0], xi[0])
         equalized[sym.index] = (xr, xi, sinrs[prbs].T)
-        llrs[sym.index] = [llr_layer(xr[l], xi[l], sinrs[prbs, l], job.layers[l].qm)
+        keep = stream_masks(job, lay, sym, ks + first)
+        llrs[sym.index] = [llr_layer(xr[l][keep[l]], xi[l][keep[l]], sinrs[prbs, l][keep[l]],
+                                     job.layers[l].qm)
                            for l in range(nl)]
 
     report = reports(job, geo, slope, rsrp_sum, cfo_sum, sinr_sum, len(segments))
     return {"layout": lay, "equalized": equalized, "llr": llrs, "report": report,
-            "slope": slope, "cfo": w, "hp": hp, "cov": cov, "solves": solves}
+            "slope": slope, "cfo": w, "hp": hp, "cov": cov, "solves": solves, "cpe": cpe}
+
+
+def stream_masks(job, lay, sym, ks):
+    """Per layer, which of the symbol's data subcarriers are data for the layer's stream."""
+    masks = []
+    for lay_entry in job.active_layers():
+        own = layout.stream_data_subcarriers(job, lay, sym, lay_entry.stream)
+        masks.append(np.isin(ks, own) if len(own) != len(ks) else np.ones(len(ks), dtype=bool))
+    return masks
+
+
+def ptrs_phase(job, lay, first, equalize):
+    """Measured CPE per port and PT-RS symbol, signed 16 bits, full turn 2^16."""
+    cpe = {}
+    if not job.has_ptrs():
+        return cpe
+    segment = {sym.index: sym.position for sym in lay.symbols}
+    for port, symbols in lay.ptrs_symbols.items():
+        layer = job.ptrs_port[port].layer
+        ks = layout.ptrs_subcarriers(job, port)
+        neg_i, neg_q = dmrs.ptrs_reference(job, layer, lay.positions[0], ks)
+        a = 1 - 2 * neg_i.astype(np.int64)
+        b = 1 - 2 * neg_q.astype(np.int64)
+        cpe[port] = {}
+        for t in symbols:
+            xr, xi = equalize(layer, t, segment[t], ks - first)
+            cr = int(np.sum(xr * a + xi * b))
+            ci = int(np.sum(xi * a - xr * b))
+            angle = angle_of(cr, ci)
+            cpe[port][t] = 0 if angle is None else angle
+    return cpe
+
+
+# f = round(2^15 * numerator / denominator), round half up
+FRACTION = {(num, den): (2 ** 16 * num + den) // (2 * den)
+            for den in range(2, 14) for num in range(1, den)}
+
+
+def reference_points(lay, port, position):
+    """Symbols that anchor the CPE of a segment: its DMRS symbols and the port's PT-RS symbols."""
+    points = [lay.positions[position] + i for i in range(lay.width)]
+    segment = {sym.index: sym.position for sym in lay.symbols}
+    points += [t for t in lay.ptrs_symbols[port] if segment[t] == position]
+    return sorted(points)
+
+
+def interpolate(lay, port, measured, sym):
+    """CPE of a data symbol from the reference points of its segment."""
+    points = reference_points(lay, port, sym.position)
+    value = {t: measured.get(t, 0) for t in points}
+    before = [t for t in points if t <= sym.index]
+    after = [t for t in points if t >= sym.index]
+    if not before or not after:
+        return value[before[-1] if before else after[0]]
+    r0 = before[-1]
+    r1 = after[0]
+    if r0 == r1:
+        return value[r0]
+    d = fx.signed16(value[r1] - value[r0])
+    f = FRACTION[sym.index - r0, r1 - r0]
+    return fx.signed16(value[r0] + rnd(d * f, 15))
 
 
 def bias_terms(beta):
