@@ -20,6 +20,7 @@ BER_LIMIT = 0.01
 AGREEMENT_LIMIT = 0.995
 SINR_LIMIT_DB = 0.5
 LLR_LIMIT = 127
+CORRECTION_RATIO = 10
 MODULATIONS = {2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 
 
@@ -117,6 +118,39 @@ def check_case(folder):
     return rows, incomplete, failures
 
 
+def correction_check(folders):
+    """Raw bit errors of the float model with and without the CPE correction, per definition.
+
+    Only layers under the BER limit with the correction count, because at low SNR the noise
+    and not the phase sets the error rate. This needs the model alone, not the testbench dump.
+    """
+    totals = {}
+    for folder in folders:
+        reference = np.load(folder / "float.npz")
+        name = re.sub(r"_\d+db(_draw\d+)?$", "", folder.name)
+        for job in range(int(reference["jobs"])):
+            for layer in range(int(reference[f"layers_{job}"])):
+                key = f"{job}_{layer}"
+                if f"uncorrected_errors_{key}" not in reference:
+                    continue
+                bits = reference[f"bits_{key}"]
+                corrected = int(np.sum((reference[f"float_{key}"] < 0) != (bits == 1)))
+                entry = totals.setdefault(name, [0, 0, 0])
+                if corrected < BER_LIMIT * len(bits):
+                    entry[0] += corrected
+                    entry[1] += int(reference[f"uncorrected_errors_{key}"])
+                    entry[2] += len(bits)
+    lines = []
+    failures = []
+    for name, (corrected, uncorrected, count) in sorted(totals.items()):
+        lines.append(f"{name}: raw bit errors {uncorrected} without the CPE correction and "
+                     f"{corrected} with it, over {count} bits under the BER limit")
+        if count == 0 or uncorrected == 0 or uncorrected < CORRECTION_RATIO * corrected:
+            failures.append(f"{name}: the CPE correction does not cut the raw BER "
+                            f"{CORRECTION_RATIO} times")
+    return lines, failures
+
+
 def ratio_table(rows):
     """LLR magnitude of the RTL over the float model per modulation and SNR, as list-table rows."""
     snrs = sorted({r["snr"] for r in rows})
@@ -161,6 +195,9 @@ def main():
     rows = []
     failures = []
     incomplete = []
+    correction_lines, failures = correction_check(folders)
+    for line in correction_lines:
+        print(line)
     for folder in folders:
         case_rows, case_incomplete, case_failures = check_case(folder)
         rows += case_rows

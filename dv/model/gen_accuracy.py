@@ -22,10 +22,14 @@ import receiver  # noqa: E402
 # ratio: the two-layer channel with every modulation, for the LLR magnitude table
 # the 64QAM four-layer channel has a raw BER floor of 1 to 3 %, so the QPSK and 16QAM
 # definitions give the four-layer points at which the sign agreement is held
+# the ptrs definitions add a common phase error per symbol and stream; ci takes the
+# two-layer one at its own SNR point only
 ACCURACY_NAMES = ["two_layers", "four_layers", "four_layers_qpsk", "four_layers_16qam"]
+PTRS_NAMES = ["ptrs_two_layers", "ptrs_four_layers"]
 SWEEPS = {
-    "ci": {"names": ACCURACY_NAMES, "snr": None, "prbs": None, "draws": 1, "qm": [None]},
-    "full": {"names": ACCURACY_NAMES, "snr": list(range(0, 31, 2)),
+    "ci": {"names": ACCURACY_NAMES + PTRS_NAMES[:1], "snr": None, "prbs": None, "draws": 1,
+           "qm": [None]},
+    "full": {"names": ACCURACY_NAMES + PTRS_NAMES, "snr": list(range(0, 31, 2)),
              "prbs": 96, "draws": 3, "qm": [None]},
     "ratio": {"names": ["two_layers"], "snr": [0, 10, 20],
               "prbs": None, "draws": 1, "qm": [2, 4, 6, 8]},
@@ -71,6 +75,10 @@ def float_results(memory, outcome, seed, snr_db):
         result = receiver.run(job, y, model.coefficient_banks()[job.fir_bank])
         lay = result["layout"]
         _, bits = channel.transmit(job, np.random.default_rng(seed * 1000 + number))
+        uncorrected = None
+        if job.has_ptrs():
+            uncorrected = receiver.run(job, y, model.coefficient_banks()[job.fir_bank],
+                                       cpe_correction=False)
         addresses = llr_addresses(job, lay)
         fixed = outcome.details[number]["llr"]
         for index in range(job.num_layers):
@@ -91,10 +99,20 @@ def float_results(memory, outcome, seed, snr_db):
             arrays[f"bits_{key}"] = bits[index]
             arrays[f"qm_{key}"] = np.array(job.layers[index].qm)
             arrays[f"sinr_{key}"] = np.array(result["report"]["sinr"][index])
+            if uncorrected is not None:
+                arrays[f"uncorrected_errors_{key}"] = np.array(
+                    raw_errors(uncorrected, index, bits[index]))
         arrays[f"layers_{number}"] = np.array(job.num_layers)
     arrays["jobs"] = np.array(len(outcome.jobs))
     arrays["snr_db"] = np.array(snr_db)
     return arrays
+
+
+def raw_errors(result, index, bits):
+    """Raw bit errors of one layer of a float model result."""
+    lay = result["layout"]
+    soft = np.concatenate([result["llr"][s.index][index].ravel() for s in lay.data_symbols()])
+    return int(np.sum((soft < 0) != (bits == 1)))
 
 
 def main():
