@@ -120,9 +120,12 @@ def main():
     parser.add_argument("--definitions", required=True, type=pathlib.Path)
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--sweep", required=True, choices=sorted(SWEEPS))
+    parser.add_argument("names", nargs="*", help="only these definitions of the sweep")
     args = parser.parse_args()
     sweep = SWEEPS[args.sweep]
     for name in sweep["names"]:
+        if args.names and name not in args.names:
+            continue
         definition = json.loads((args.definitions / f"{name}.json").read_text())
         for snr_db in sweep["snr"] or definition["snr_db"]:
             for draw in range(sweep["draws"]):
