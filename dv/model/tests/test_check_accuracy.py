@@ -80,3 +80,52 @@ def test_flipped_signs_missing_bytes_and_sinr_fail(tmp_path):
     (tmp_path / check_accuracy.DUMP).unlink()
     _, incomplete, _ = check_accuracy.check_case(tmp_path)
     assert incomplete
+
+
+def _write_ptrs_case(folder, snr_db):
+    definition = json.loads((ACCURACY / "ptrs_two_layers.json").read_text())
+    case = gen_accuracy.variant(definition, snr_db)
+    memory, config, seed = gen_cases.build_case(case)
+    outcome = model.run(memory, config)
+    gen_cases.write_case(folder, memory, config, seed, outcome)
+    np.savez_compressed(folder / "float.npz",
+                        **gen_accuracy.float_results(memory, outcome, seed, snr_db))
+    return outcome
+
+
+def test_ptrs_case_checks_against_its_own_image(tmp_path):
+    folder = tmp_path / "ptrs_two_layers_20db"
+    outcome = _write_ptrs_case(folder, 20)
+    _dump(folder, outcome)
+    rows, incomplete, failures = check_accuracy.check_case(folder)
+    assert not incomplete and not failures
+    assert len(rows) == 2 and all(r["held"] for r in rows)
+
+
+def test_correction_check_needs_ten_times_the_errors(tmp_path):
+    folder = tmp_path / "ptrs_two_layers_20db"
+    _write_ptrs_case(folder, 20)
+    lines, failures = check_accuracy.correction_check([folder])
+    assert not failures and len(lines) == 1 and lines[0].startswith("ptrs_two_layers:")
+    arrays = dict(np.load(folder / "float.npz"))
+    corrected = sum(int(np.sum((arrays[f"float_0_{i}"] < 0) != (arrays[f"bits_0_{i}"] == 1)))
+                    for i in range(2))
+    uncorrected = sum(int(arrays[f"uncorrected_errors_0_{i}"]) for i in range(2))
+    assert uncorrected >= 10 * corrected and uncorrected > 0
+    # flip float signs until the corrected errors reach a tenth of the uncorrected ones
+    flips = uncorrected // 10 + 1 - corrected
+    original = arrays["float_0_0"]
+    soft = original.copy()
+    bits = arrays["bits_0_0"]
+    right = np.flatnonzero((soft < 0) == (bits == 1))[:flips]
+    soft[right] = -soft[right] - 1
+    arrays["float_0_0"] = soft
+    np.savez_compressed(folder / "float.npz", **arrays)
+    _, failures = check_accuracy.correction_check([folder])
+    assert failures
+    arrays["float_0_0"] = original
+    for i in range(2):
+        arrays[f"uncorrected_errors_0_{i}"] = np.array(0)
+    np.savez_compressed(folder / "float.npz", **arrays)
+    _, failures = check_accuracy.correction_check([folder])
+    assert failures
