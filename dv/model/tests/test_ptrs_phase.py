@@ -33,12 +33,12 @@ def _run(job, y, kind):
     return receiver.run(job, y, coefficients, cpe_correction=kind == "float")
 
 
-def _equalized(job, result, sym):
-    if isinstance(result["equalized"][sym.index][0], np.ndarray) and \
-            result["equalized"][sym.index][0].dtype == np.int64:
-        xr, xi, _ = result["equalized"][sym.index]
-        return (xr + 1j * xi) / 2 ** 12
-    return result["equalized"][sym.index][0]
+def _equalized(result, sym):
+    # the fixed-point model keeps Q3.12 parts and the sinr, the float model x and the sinr
+    entry = result["equalized"][sym.index]
+    if len(entry) == 3:
+        return (entry[0] + 1j * entry[1]) / 2 ** 12
+    return entry[0]
 
 
 def _measure(job, result, x, bits):
@@ -51,7 +51,7 @@ def _measure(job, result, x, bits):
     for sym in lay.data_symbols():
         ks = layout.data_subcarriers(job, lay, sym)
         keep = receiver_fixed.stream_masks(job, lay, sym, ks)
-        xe = _equalized(job, result, sym)
+        xe = _equalized(result, sym)
         residual[sym.index] = []
         for layer in range(job.num_layers):
             sent = x[layer, sym.index, ks[keep[layer]]]
