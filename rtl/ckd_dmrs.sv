@@ -10,7 +10,7 @@ module ckd_dmrs
     input  job_t        job_i,
     input  logic        pilot_cmd_valid_i,
     output logic        pilot_cmd_ready_o,
-    // position and last flags are not needed, the PRB range closes each command
+    // last flags are not needed, the PRB range closes each command
     /* verilator lint_off UNUSEDSIGNAL */
     input  gather_cmd_t pilot_cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,6 +20,9 @@ module ckd_dmrs
     output logic        pilot_valid_o,
     input  logic        pilot_ready_i,
     output pilot_t      pilot_o,
+    output logic        ptrs_ref_valid_o,
+    input  logic        ptrs_ref_ready_i,
+    output ptrs_ref_t   ptrs_ref_o,
     output logic        idle_o
 );
 
@@ -50,7 +53,11 @@ module ckd_dmrs
   prep_state_e                     prep_state_q;
   symbol_t                         prep_symbol_q;
   logic                            prep_pair_q;
+  logic                            prep_capture_q;
   logic                            cmd_accept;
+  logic                            ptrs_cmd;
+  logic                            ptrs_cmd_ready;
+  logic                            ptrs_busy;
   logic                            cinit_valid;
   logic                            jump_done;
   logic                            handoff;
@@ -91,23 +98,22 @@ module ckd_dmrs
     end
   end
 
-  assign pilot_cmd_ready_o = prep_state_q == PrepIdle;
-  assign cmd_accept = pilot_cmd_valid_i && pilot_cmd_ready_o;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prep_state_q  <= PrepIdle;
-      prep_symbol_q <= '0;
-      prep_pair_q   <= 1'b0;
+      prep_state_q   <= PrepIdle;
+      prep_symbol_q  <= '0;
+      prep_pair_q    <= 1'b0;
+      prep_capture_q <= 1'b0;
     end else if (flush_i) begin
       prep_state_q <= PrepIdle;
     end else begin
       unique case (prep_state_q)
         PrepIdle: begin
           if (cmd_accept) begin
-            prep_state_q  <= PrepCinit;
-            prep_symbol_q <= pilot_cmd_i.symbol;
-            prep_pair_q   <= pilot_cmd_i.pair;
+            prep_state_q   <= PrepCinit;
+            prep_symbol_q  <= pilot_cmd_i.symbol;
+            prep_pair_q    <= pilot_cmd_i.pair;
+            prep_capture_q <= pilot_cmd_i.pass == PassEst1 && pilot_cmd_i.position == '0;
           end
         end
         PrepCinit: begin
@@ -180,6 +186,7 @@ module ckd_dmrs
   logic       emit_valid_q;
   symbol_t    emit_symbol_q;
   logic       emit_pair_q;
+  logic       emit_capture_q;
   sc_t        sc_q;
   sc_in_prb_t sc_in_prb_q;
   prb_t       prb_q;
@@ -209,33 +216,41 @@ module ckd_dmrs
       (!emit_valid_q || (emit_fire && entry_last));
   assign first_sc = (sc_t'(job_i.prb_start) << 3) + (sc_t'(job_i.prb_start) << 2);
 
+  // a PT-RS command waits for the estimation pilots ahead of it, so the store is complete
+  assign ptrs_cmd = pilot_cmd_i.pass == PassPtrs;
+  assign pilot_cmd_ready_o = prep_state_q == PrepIdle &&
+      (!ptrs_cmd || (ptrs_cmd_ready && !emit_valid_q));
+  assign cmd_accept = pilot_cmd_valid_i && pilot_cmd_ready_o && !ptrs_cmd;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      emit_valid_q  <= 1'b0;
-      emit_symbol_q <= '0;
-      emit_pair_q   <= 1'b0;
-      sc_q          <= '0;
-      sc_in_prb_q   <= '0;
-      prb_q         <= '0;
-      prb_last_q    <= '0;
-      chunk_index_q <= '0;
-      chunk_sc_q    <= '0;
-      chunk_prb_q   <= '0;
-      second_q      <= 1'b0;
+      emit_valid_q   <= 1'b0;
+      emit_symbol_q  <= '0;
+      emit_pair_q    <= 1'b0;
+      emit_capture_q <= 1'b0;
+      sc_q           <= '0;
+      sc_in_prb_q    <= '0;
+      prb_q          <= '0;
+      prb_last_q     <= '0;
+      chunk_index_q  <= '0;
+      chunk_sc_q     <= '0;
+      chunk_prb_q    <= '0;
+      second_q       <= 1'b0;
     end else if (flush_i) begin
       emit_valid_q <= 1'b0;
     end else if (handoff) begin
-      emit_valid_q  <= 1'b1;
-      emit_symbol_q <= prep_symbol_q;
-      emit_pair_q   <= prep_pair_q;
-      sc_q          <= first_sc;
-      sc_in_prb_q   <= '0;
-      prb_q         <= job_i.prb_start;
-      prb_last_q    <= job_i.prb_start + job_i.prb_count - 1'b1;
-      chunk_index_q <= '0;
-      chunk_sc_q    <= first_sc;
-      chunk_prb_q   <= job_i.prb_start;
-      second_q      <= 1'b0;
+      emit_valid_q   <= 1'b1;
+      emit_symbol_q  <= prep_symbol_q;
+      emit_pair_q    <= prep_pair_q;
+      emit_capture_q <= prep_capture_q;
+      sc_q           <= first_sc;
+      sc_in_prb_q    <= '0;
+      prb_q          <= job_i.prb_start;
+      prb_last_q     <= job_i.prb_start + job_i.prb_count - 1'b1;
+      chunk_index_q  <= '0;
+      chunk_sc_q     <= first_sc;
+      chunk_prb_q    <= job_i.prb_start;
+      second_q       <= 1'b0;
     end else if (emit_fire) begin
       if (entry_last) begin
         emit_valid_q <= 1'b0;
@@ -448,8 +463,41 @@ module ckd_dmrs
       .out_o      (pilot_o)
   );
 
-  assign idle_o = prep_state_q == PrepIdle && !emit_valid_q && !b_valid_q && !pilot_valid_o &&
+  // pt-rs references of the first DMRS symbol, {neg_i, neg_q} without covers
+  logic [MaxLayers-1:0][1:0] uncovered;
+
+  always_comb begin
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      uncovered[layer] = upper[layer] ? {gold_bits[layer][2], gold_bits[layer][3]} :
+          {gold_bits[layer][0], gold_bits[layer][1]};
+    end
+  end
+
+  ckd_dmrs_ptrs #(
+      .Cfg(Cfg)
+  ) u_ptrs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .job_i         (job_i),
+      .capture_i     (emit_fire && emit_capture_q && !second_q),
+      .capture_prb_i (prb_q - job_i.prb_start),
+      .capture_sc_i  (sc_in_prb_q),
+      .capture_bits_i(uncovered),
+      .cmd_valid_i   (pilot_cmd_valid_i && ptrs_cmd && prep_state_q == PrepIdle && !emit_valid_q),
+      .cmd_ready_o   (ptrs_cmd_ready),
+      .cmd_symbol_i  (pilot_cmd_i.symbol),
+      .ref_valid_o   (ptrs_ref_valid_o),
+      .ref_ready_i   (ptrs_ref_ready_i),
+      .ref_o         (ptrs_ref_o),
+      .busy_o        (ptrs_busy)
+  );
+
+  logic pilot_idle;
+
+  assign pilot_idle = prep_state_q == PrepIdle && !emit_valid_q && !b_valid_q && !pilot_valid_o &&
       !seq_busy;
+  assign idle_o = pilot_idle && !ptrs_busy;
 
 `ifndef SYNTHESIS
   // pilots emitted for the command in progress
@@ -516,6 +564,10 @@ module ckd_dmrs
   assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !pilot_valid_o)
   else $error("ckd_dmrs: pilot valid while idle");
 
+  dmrs_ptrs_quiet_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !ptrs_ref_valid_o)
+  else $error("ckd_dmrs: PT-RS reference valid while idle");
+
   dmrs_stays_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o && !pilot_cmd_valid_i && !seq_fill_valid_i |=> idle_o)
@@ -525,7 +577,9 @@ module ckd_dmrs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o |-> (prep_state_q == PrepIdle) && (u_cinit.valid_q == '0) && !u_jump.busy_q &&
         !u_jump.done_q && !emit_valid_q && !b_valid_q && !u_skid.out_valid_q &&
-        !u_skid.skid_valid_q && (u_seq.full_q == '0) && (u_seq.fill_word_q == '0))
+        !u_skid.skid_valid_q && (u_seq.full_q == '0) && (u_seq.fill_word_q == '0) &&
+        !u_ptrs.send_busy_q && !u_ptrs.capture_q && !u_ptrs.u_skid.out_valid_q &&
+        !u_ptrs.u_skid.skid_valid_q)
   else $error("ckd_dmrs: idle while a command, a pilot or a sequence bank still holds work");
 `endif
 

@@ -18,6 +18,7 @@ ckd_dmrs_cinit.sv
 ckd_dmrs_gold.sv
 ckd_dmrs_jump.sv
 ckd_dmrs_seq.sv
+ckd_dmrs_ptrs.sv
 ckd_dmrs.sv
 ckd_ls_despread.sv
 ckd_ls_rotate.sv

@@ -6,7 +6,7 @@ SEEDS   ?= 1 7
 
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_skid.sv $(RTL)/ckd_dmrs_jump_pkg.sv \
            $(RTL)/ckd_dmrs_cinit.sv $(RTL)/ckd_dmrs_jump.sv $(RTL)/ckd_dmrs_gold.sv \
-           $(RTL)/ckd_ram_sp.sv $(RTL)/ckd_dmrs_seq.sv $(RTL)/ckd_dmrs.sv \
+           $(RTL)/ckd_ram_sp.sv $(RTL)/ckd_dmrs_seq.sv $(RTL)/ckd_dmrs_ptrs.sv $(RTL)/ckd_dmrs.sv \
            $(ROOT)/dv/macros/fakeram7_256x256.v
 BENCH   := tb_ckd_dmrs.sv
 VECTORS := $(BUILD)/vectors.txt
@@ -19,7 +19,7 @@ test: jump-check $(BINARY) $(VECTORS)
 	  echo "seed $$seed"; \
 	  $(BINARY) +vectors=$(VECTORS) +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    > $(BUILD)/sim_$$seed.log 2>&1; status=$$?; \
-	  grep -E "^(cases|command to|PASS|FAIL)|error" $(BUILD)/sim_$$seed.log; \
+	  grep -E "^(cases|command to|PT-RS|PASS|FAIL)|error" $(BUILD)/sim_$$seed.log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $(BUILD)/sim_$$seed.log; then \
 	    echo "ckd_dmrs bench failed with seed $$seed, see $(BUILD)/sim_$$seed.log"; exit 1; \
 	  fi; \

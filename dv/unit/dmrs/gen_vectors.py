@@ -6,6 +6,11 @@ section 6.4.1.1.3 for PUSCH without transform precoding, with subcarrier k and
 sequence index n counted from common resource block 0. For transform precoding
 the pilot of the j-th DMRS RE of the allocation is the j-th value that firmware
 wrote for that DMRS symbol, with no cover applied by the block.
+
+A PT-RS reference is r(2m + k') of the port's layer in the job's first DMRS
+symbol at the PT-RS subcarrier, without w_f and w_t (TS 38.211 section
+6.4.1.2.1.1). It is found here from the subcarrier by inverting the DMRS
+mapping, apart from the pilot tables above.
 """
 
 import argparse
@@ -28,6 +33,8 @@ CHUNK_PRBS = 2
 LAYERS = 4
 PASS_EST1 = 0
 PASS_EST2 = 1
+PASS_PTRS = 3
+PTRS_PORTS = 4
 ABORT_NONE = 0
 ABORT_FLUSH = 1
 ABORT_RESET = 2
@@ -89,6 +96,8 @@ def sequence_length(job):
 def cinit_keys(job):
     keys = set()
     for command in job["commands"]:
+        if command["pass"] == PASS_PTRS:
+            continue
         symbols = (command["symbol"], command["symbol"] + 1) if command["pair"] else \
             (command["symbol"],)
         for symbol in symbols:
@@ -114,6 +123,8 @@ def entry_order(job, pair):
 
 
 def command_entries(job, command, sequences):
+    if command["pass"] == PASS_PTRS:
+        return ptrs_entries(job, command, sequences)
     pair = command["pair"]
     maps = {}
     for second in ((0, 1) if pair else (0,)):
@@ -155,6 +166,208 @@ def dfts_entries(job, command, order):
         entries.append(((sc << 18) | (symbol << 14) | (second << 13) | (last << 12) | (present << 2),
                         value))
     return entries
+
+
+def ptrs_reference(job, port, prb, sequences):
+    """(neg_i, neg_q) of r(2m + k') at the port's RE in allocation PRB prb, covers not applied."""
+    layer = job["layers"][port["layer"]]
+    symbol = job["ptrs_dmrs_symbol"]
+    k = SUBCARRIERS_PER_PRB * (job["carrier_start"] + job["prb_start"] + prb) + port["re_offset"]
+    offset = k - layer["delta"]
+    if job["type2"]:
+        n, kprime = divmod(offset, 6)
+    else:
+        n, rest = divmod(offset, 4)
+        assert rest % 2 == 0
+        kprime = rest // 2
+    assert kprime in (0, 1)
+    m = 2 * n + kprime
+    bits = sequences[(c_init(job["slot"], symbol, layer, job["scramble"]),
+                      sequence_length(job))]
+    return int(bits[2 * m]), int(bits[2 * m + 1])
+
+
+def ptrs_entries(job, command, sequences):
+    """References of one PT-RS symbol in gather order, then the terminator."""
+    symbol = command["symbol"]
+    entries = []
+    for prb in range(job["prb_count"]):
+        for index, port in enumerate(job["ports"]):
+            if port is None or not port["symbols"] >> symbol & 1:
+                continue
+            if prb < port["rb_offset"] or (prb - port["rb_offset"]) % port["k"]:
+                continue
+            neg_i, neg_q = (ptrs_reference(job, port, prb, sequences) if job["ptrs_captured"]
+                            else (0, 0))
+            entries.append(((symbol << 4) | (index << 2) | (neg_i << 1) | neg_q, 0))
+    entries.append(((1 << 8) | (symbol << 4), 0))
+    return entries
+
+
+def ptrs_symbol_mask(symbol_start, symbol_count, dmrs_symbols, time_density):
+    """l_ref procedure of TS 38.211 section 6.4.1.2.2.1 over the allocation."""
+    mask = 0
+    reference = symbol_start
+    for symbol in range(symbol_start, symbol_start + symbol_count):
+        if symbol in dmrs_symbols:
+            reference = symbol
+        elif (symbol - reference) % time_density == 0:
+            mask |= 1 << symbol
+    return mask
+
+
+def ptrs_re_offsets(layer, type2):
+    """Subcarriers within a PRB that are DMRS REs of the layer."""
+    if type2:
+        return [k for k in range(SUBCARRIERS_PER_PRB) if (k - layer["delta"]) % 6 in (0, 1)]
+    return [k for k in range(SUBCARRIERS_PER_PRB) if (k - layer["delta"]) % 2 == 0]
+
+
+def ptrs_rb_limit(prb_count, k):
+    return prb_count % k or k
+
+
+def ptrs_job(rng, name, type2, pair, prb_count, ports, positions, carrier_start=None,
+             prb_start=None, backpressure=0, ref_backpressure=0, empty_symbols=(), covers=True,
+             capture=True, abort=ABORT_NONE, abort_after=0, layers=None, estimate=True):
+    """A CP-OFDM job with PT-RS ports: estimation of every position, then a PassPtrs command for
+    every PT-RS symbol and for each symbol in empty_symbols. ports maps a port to its layer,
+    K, L and, optionally, k_ref^RB and k_ref^RE."""
+    if carrier_start is None:
+        carrier_start = int(rng.integers(0, MAX_CARRIER_START + 1))
+    if prb_start is None:
+        prb_start = int(rng.integers(0, CARRIER_PRBS - prb_count + 1))
+    if layers is None:
+        layers = [random_layer(rng, type2) for _ in range(LAYERS)]
+        for layer in layers:
+            if covers:
+                layer["wf_neg"], layer["wt_neg"] = 1, 1
+    dmrs = set()
+    for symbol in positions:
+        dmrs.update((symbol, symbol + 1) if pair else (symbol,))
+    enable = 0
+    job_ports = [None] * PTRS_PORTS
+    for index, spec in ports.items():
+        layer = layers[spec["layer"]]
+        enable |= 1 << spec["layer"]
+        k = spec["k"]
+        rb_offset = spec.get("rb_offset",
+                             int(rng.integers(0, ptrs_rb_limit(prb_count, k))))
+        assert rb_offset < ptrs_rb_limit(prb_count, k)
+        re_offset = spec.get("re_offset", int(rng.choice(ptrs_re_offsets(layer, type2))))
+        assert re_offset in ptrs_re_offsets(layer, type2)
+        job_ports[index] = {
+            "layer": spec["layer"], "k": k, "re_offset": re_offset, "rb_offset": rb_offset,
+            "prbs": -(-(prb_count - rb_offset) // k),
+            "symbols": ptrs_symbol_mask(0, SYMBOLS_PER_SLOT, dmrs, spec["l"]),
+        }
+    union = 0
+    for port in job_ports:
+        union |= port["symbols"] if port else 0
+    ptrs_symbols = sorted(set(s for s in range(SYMBOLS_PER_SLOT) if union >> s & 1) |
+                          set(empty_symbols))
+    commands = []
+    if estimate:
+        for pass_ in (PASS_EST1, PASS_EST2):
+            for position, symbol in enumerate(positions):
+                if pass_ == PASS_EST1 and position == 0 and not capture:
+                    continue
+                commands.append({"pass": pass_, "symbol": symbol, "pair": int(pair),
+                                 "position": position})
+    for symbol in ptrs_symbols:
+        commands.append({"pass": PASS_PTRS, "symbol": symbol, "pair": 0, "position": 0})
+    return {
+        "name": name, "carrier_start": carrier_start, "prb_start": prb_start,
+        "prb_count": prb_count, "type2": int(type2), "slot": int(rng.integers(0, 20)),
+        "scramble": int(rng.integers(0, 2)), "enable": enable, "layers": layers,
+        "commands": commands, "backpressure": backpressure, "abort": abort,
+        "abort_after": abort_after, "ports": job_ports, "ref_backpressure": ref_backpressure,
+        "ptrs_dmrs_symbol": positions[0], "ptrs_captured": int(capture and estimate),
+    }
+
+
+def ptrs_jobs(rng):
+    jobs = []
+    # type 1, single symbol, two ports with K 2 and 4 and rb offsets
+    jobs.append(ptrs_job(rng, "ptrs_type1_single", False, False, 23,
+                         {0: {"layer": 0, "k": 2, "l": 1, "rb_offset": 0},
+                          2: {"layer": 1, "k": 4, "l": 2, "rb_offset": 2}},
+                         [2, 11], carrier_start=1500))
+    # type 2, single symbol, three ports, K 4 with the largest offset
+    jobs.append(ptrs_job(rng, "ptrs_type2_single", True, False, 19,
+                         {1: {"layer": 2, "k": 4, "l": 1, "rb_offset": 2},
+                          2: {"layer": 0, "k": 2, "l": 4, "rb_offset": 0},
+                          3: {"layer": 1, "k": 4, "l": 2, "rb_offset": 1}},
+                         [3, 7, 11], backpressure=30, ref_backpressure=40))
+    # type 1 double symbol, four ports on four layers, w_t on every layer
+    jobs.append(ptrs_job(rng, "ptrs_type1_double_four", False, True, 31,
+                         {0: {"layer": 3, "k": 2, "l": 1}, 1: {"layer": 2, "k": 2, "l": 2},
+                          2: {"layer": 1, "k": 4, "l": 1}, 3: {"layer": 0, "k": 4, "l": 4}},
+                         [2, 10], ref_backpressure=30))
+    # type 2 double symbol, four ports, one PRB at the carrier top
+    jobs.append(ptrs_job(rng, "ptrs_type2_double_edge", True, True, 1,
+                         {0: {"layer": 0, "k": 2, "l": 1}, 1: {"layer": 1, "k": 4, "l": 1},
+                          2: {"layer": 2, "k": 2, "l": 2}, 3: {"layer": 3, "k": 4, "l": 2}},
+                         [0], carrier_start=MAX_CARRIER_START, prb_start=CARRIER_PRBS - 1,
+                         backpressure=30, ref_backpressure=30))
+    # full band, the largest store, no backpressure; symbol 2 is a DMRS symbol with no PT-RS
+    jobs.append(ptrs_job(rng, "ptrs_full_band", False, False, CARRIER_PRBS,
+                         {0: {"layer": 0, "k": 2, "l": 1}, 1: {"layer": 1, "k": 4, "l": 1},
+                          2: {"layer": 2, "k": 2, "l": 2}, 3: {"layer": 3, "k": 4, "l": 4}},
+                         [2, 11], carrier_start=0, prb_start=0, empty_symbols=(2,)))
+    jobs.append(ptrs_job(rng, "ptrs_full_band_type2", True, False, CARRIER_PRBS,
+                         {3: {"layer": 0, "k": 2, "l": 1}, 0: {"layer": 3, "k": 2, "l": 1}},
+                         [2], carrier_start=37, prb_start=0, ref_backpressure=50))
+    # one port, covers clear, an empty symbol between PT-RS symbols
+    jobs.append(ptrs_job(rng, "ptrs_one_port_empty", False, False, 5,
+                         {2: {"layer": 1, "k": 2, "l": 2, "rb_offset": 0}},
+                         [2, 9], covers=False, empty_symbols=(9,), backpressure=60,
+                         ref_backpressure=60))
+    # flush after the capture, then PT-RS commands alone must read a cleared store
+    ports = {0: {"layer": 0, "k": 2, "l": 1, "rb_offset": 1, "re_offset": None},
+             1: {"layer": 1, "k": 2, "l": 1, "rb_offset": 0, "re_offset": None}}
+    layers = [random_layer(rng, 0) for _ in range(LAYERS)]
+    for spec in ports.values():
+        spec["re_offset"] = int(rng.choice(ptrs_re_offsets(layers[spec["layer"]], 0)))
+    first = ptrs_job(rng, "ptrs_flush_after_capture", False, False, 40, ports, [2, 7],
+                     carrier_start=11, prb_start=50, layers=layers, backpressure=30,
+                     abort=ABORT_FLUSH, abort_after=40 * SUBCARRIERS_PER_PRB + 100)
+    jobs.append(first)
+    jobs.append(ptrs_job(rng, "ptrs_cleared_after_flush", False, False, 40, ports, [2, 7],
+                         carrier_start=11, prb_start=50, layers=layers, estimate=False,
+                         ref_backpressure=20))
+    # the same job again captures afresh
+    jobs.append(ptrs_job(rng, "ptrs_after_flush", False, False, 40, ports, [2, 7],
+                         carrier_start=11, prb_start=50, layers=layers, ref_backpressure=20))
+    # flush in mid-capture, then a job on other layers
+    jobs.append(ptrs_job(rng, "ptrs_flush_mid_capture", True, True, 12,
+                         {0: {"layer": 1, "k": 2, "l": 1}, 3: {"layer": 0, "k": 4, "l": 1}},
+                         [4], backpressure=30, abort=ABORT_FLUSH, abort_after=150))
+    jobs.append(ptrs_job(rng, "ptrs_after_mid_flush", True, True, 12,
+                         {1: {"layer": 3, "k": 2, "l": 1}, 2: {"layer": 2, "k": 4, "l": 2}},
+                         [4], backpressure=30, ref_backpressure=30))
+    # reset while references are sent, then the whole job from reset
+    jobs.append(ptrs_job(rng, "ptrs_reset_mid_refs", False, False, 9,
+                         {0: {"layer": 0, "k": 2, "l": 1}, 1: {"layer": 1, "k": 2, "l": 1}},
+                         [2], backpressure=30, ref_backpressure=30, abort=ABORT_RESET,
+                         abort_after=2 * 9 * SUBCARRIERS_PER_PRB + 5))
+    for index in range(8):
+        type2 = bool(rng.integers(0, 2))
+        pair = bool(rng.integers(0, 2))
+        prb_count = int(rng.integers(1, 24)) if rng.integers(0, 3) else int(rng.integers(24, 274))
+        count = int(rng.integers(1, PTRS_PORTS + 1))
+        layer_choice = rng.permutation(LAYERS)[:count]
+        port_choice = rng.permutation(PTRS_PORTS)[:count]
+        ports = {int(p): {"layer": int(l), "k": int(rng.choice([2, 4])),
+                          "l": int(rng.choice([1, 2, 4]))}
+                 for p, l in zip(port_choice, layer_choice)}
+        first = int(rng.integers(0, 4))
+        positions = [first] + ([first + 8] if rng.integers(0, 2) else [])
+        jobs.append(ptrs_job(rng, f"ptrs_random_{index}", type2, pair, prb_count, ports,
+                             positions, covers=bool(rng.integers(0, 2)),
+                             backpressure=int(rng.choice([0, 30])),
+                             ref_backpressure=int(rng.choice([0, 30, 60]))))
+    return jobs
 
 
 def dfts_job(rng, name, prb_count, pair, positions, fast, prb_start=None, backpressure=0,
@@ -340,13 +553,20 @@ def write_job(out, job, sequences):
               "{backpressure} {abort} {abort_after}\n".format(**job))
     if job.get("dfts"):
         out.write(f"dfts {job['fast']}\n")
+    if job.get("ports"):
+        out.write(f"ptrs {job['ref_backpressure']}\n")
+        for index, port in enumerate(job["ports"]):
+            if port is not None:
+                out.write("port {index} {layer} {density4} {re_offset} {rb_offset} {prbs} "
+                          "{symbols}\n".format(index=index, density4=int(port["k"] == 4),
+                                                **port))
     for index, layer in enumerate(job["layers"]):
         out.write("layer {index} {nid0} {nid1} {nscid} {group} {delta} {wf_neg} {wt_neg}\n"
                   .format(index=index, **layer))
     for command in job["commands"]:
         entries = command_entries(job, command, sequences)
         out.write(f"cmd {command['pass']} {command['symbol']} {command['pair']} "
-                  f"{len(entries)}\n")
+                  f"{command.get('position', 0)} {len(entries)}\n")
         out.write("".join(f"{entry:08x} {value:08x}\n" for entry, value in entries))
         if job.get("dfts"):
             # the sequences of the command's symbols, in fill order
@@ -369,6 +589,7 @@ def main():
     jobs = directed_jobs()
     jobs += [random_job(rng, f"random_{index}") for index in range(args.random_jobs)]
     jobs += dfts_jobs(rng)
+    jobs += ptrs_jobs(rng)
 
     keys = sorted(set().union(*(cinit_keys(job) for job in jobs)))
     with multiprocessing.Pool(args.jobs) as pool:

@@ -4,6 +4,7 @@ module tb_ckd_dmrs;
   localparam cfg_t Cfg = CfgDefault;
   localparam int unsigned PositionCycles = 32;
   localparam int unsigned LayerFields = 7;
+  localparam int unsigned PortFields = 6;
   localparam int unsigned IdleTimeout = 2000;
   localparam int unsigned BubbleFreeEntries = 32;
   localparam longint unsigned CycleLimit = 2_000_000;
@@ -26,9 +27,14 @@ module tb_ckd_dmrs;
     int dfts;
     int fast;
     int layer[MaxLayers][LayerFields];
+    int ptrs;
+    int ref_backpressure;
+    int port_enable[MaxPtrsPorts];
+    int port[MaxPtrsPorts][PortFields];
     gather_cmd_t commands[$];
     int counts[$];
     logic [31:0] expected[$];
+    logic [31:0] expected_ref[$];
     logic [31:0] expected_seq[$];
     logic [31:0] fill_values[$];
     int fill_lengths[$];
@@ -54,6 +60,9 @@ module tb_ckd_dmrs;
   logic pilot_valid;
   logic pilot_ready;
   pilot_t pilot;
+  logic ref_valid;
+  logic ref_ready;
+  ptrs_ref_t ptrs_ref;
   logic idle;
 
   ckd_dmrs #(
@@ -72,6 +81,9 @@ module tb_ckd_dmrs;
       .pilot_valid_o    (pilot_valid),
       .pilot_ready_i    (pilot_ready),
       .pilot_o          (pilot),
+      .ptrs_ref_valid_o (ref_valid),
+      .ptrs_ref_ready_i (ref_ready),
+      .ptrs_ref_o       (ptrs_ref),
       .idle_o           (idle)
   );
 
@@ -135,6 +147,26 @@ module tb_ckd_dmrs;
             ) != 8 || index >= MaxLayers)
           fail_parse(path, "layer");
         foreach (fields[field]) item.layer[index][field] = fields[field];
+      end else if (token == "ptrs") begin
+        if ($fscanf(fd, "%d", item.ref_backpressure) != 1) fail_parse(path, "ptrs");
+        item.ptrs = 1;
+      end else if (token == "port") begin
+        int index;
+        int fields[PortFields];
+        if ($fscanf(
+                fd,
+                "%d %d %d %d %d %d %d",
+                index,
+                fields[0],
+                fields[1],
+                fields[2],
+                fields[3],
+                fields[4],
+                fields[5]
+            ) != 7 || index >= MaxPtrsPorts)
+          fail_parse(path, "port");
+        item.port_enable[index] = 1;
+        foreach (fields[field]) item.port[index][field] = fields[field];
       end else if (token == "dfts") begin
         if ($fscanf(fd, "%d", item.fast) != 1) fail_parse(path, "dfts");
         item.dfts = 1;
@@ -154,21 +186,28 @@ module tb_ckd_dmrs;
         int pass;
         int symbol;
         int pair;
+        int position;
         int count;
         gather_cmd_t command;
-        if ($fscanf(fd, "%d %d %d %d", pass, symbol, pair, count) != 4) fail_parse(path, "cmd");
+        if ($fscanf(fd, "%d %d %d %d %d", pass, symbol, pair, position, count) != 5)
+          fail_parse(path, "cmd");
         command = '0;
         command.pass = pass_e'(pass);
         command.symbol = symbol_t'(symbol);
         command.pair = pair[0];
+        command.position = position_t'(position);
         item.commands.push_back(command);
         item.counts.push_back(count);
         for (int entry = 0; entry < count; entry++) begin
           logic [31:0] word;
           logic [31:0] value;
           if ($fscanf(fd, "%h %h", word, value) != 2) fail_parse(path, "pilot");
-          item.expected.push_back(word);
-          item.expected_seq.push_back(value);
+          if (command.pass == PassPtrs) begin
+            item.expected_ref.push_back(word);
+          end else begin
+            item.expected.push_back(word);
+            item.expected_seq.push_back(value);
+          end
         end
       end else if (token == "end") begin
         if (item == null || item.commands.size() == 0) fail_parse(path, "case without commands");
@@ -205,6 +244,25 @@ module tb_ckd_dmrs;
       value.layer[index].wf_neg = item.layer[index][5][0];
       value.layer[index].wt_neg = item.layer[index][6][0];
     end
+    // without PT-RS the port fields stay random, because job.ptrs must keep them out
+    value.ptrs = item.ptrs[0];
+    if (item.ptrs != 0) begin
+      for (int index = 0; index < MaxPtrsPorts; index++) begin
+        value.ptrs_port[index] = '0;
+        if (item.port_enable[index] != 0) begin
+          value.ptrs_port[index].enable = 1'b1;
+          value.ptrs_port[index].layer = 2'(item.port[index][0]);
+          value.ptrs_port[index].density4 = item.port[index][1][0];
+          value.ptrs_port[index].re_offset = 4'(item.port[index][2]);
+          value.ptrs_port[index].rb_offset = 2'(item.port[index][3]);
+          value.ptrs_port[index].prbs = prb_t'(item.port[index][4]);
+          value.ptrs_port[index].symbols = symbol_mask_t'(item.port[index][5]);
+          // the fields the unit does not read stay random
+          value.ptrs_port[index].stream = 2'($urandom());
+          value.ptrs_port[index].own_layers = MaxLayers'($urandom());
+        end
+      end
+    end
     return value;
   endfunction
 
@@ -219,8 +277,22 @@ module tb_ckd_dmrs;
     return word;
   endfunction
 
+  function automatic logic [31:0] pack_ref(ptrs_ref_t value);
+    return {23'd0, value.last, value.symbol, value.port, value.neg_i, value.neg_q};
+  endfunction
+
   // checker state
   logic [31:0] expected[$];
+  logic [31:0] expected_ref[$];
+  int ref_backpressure;
+  int refs_checked;
+  int ref_bubbles;
+  int ref_bubble_checked;
+  int idle_checked;
+  bit ref_started;
+  bit ref_bubble_free;
+  bit idle_due;
+  int ptrs_pending;
   logic [31:0] expected_seq[$];
   int errors;
   int checked;
@@ -240,11 +312,12 @@ module tb_ckd_dmrs;
   // random backpressure
   always @(posedge clk) begin
     pilot_ready <= $urandom_range(99) >= backpressure;
+    ref_ready   <= $urandom_range(99) >= ref_backpressure;
   end
 
-  // command acceptance
+  // command acceptance; a PT-RS command has no pilot
   always @(posedge clk) begin
-    if (rst_n && cmd_valid && cmd_ready) begin
+    if (rst_n && cmd_valid && cmd_ready && cmd.pass != PassPtrs) begin
       accept_cycle.push_back(cycle);
       accept_idle.push_back(idle);
     end
@@ -307,6 +380,59 @@ module tb_ckd_dmrs;
           expect_first <= 1'b0;
         end
       end
+    end
+  end
+
+  // references: order, values, one per cycle without backpressure, idle once the terminator
+  // is taken and nothing else is offered
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (idle_due && !cmd_valid && expected.size() == 0) begin
+        idle_checked++;
+        if (!idle) begin
+          $display("error: not idle in the cycle after the PT-RS terminator");
+          errors++;
+        end
+      end
+      idle_due <= 1'b0;
+      if (cmd_valid && cmd_ready && cmd.pass == PassPtrs) ptrs_pending++;
+      if (ref_started && !ref_valid && ref_bubble_free) ref_bubbles++;
+      if (ref_valid && ref_ready) begin
+        logic [31:0] actual;
+        actual = pack_ref(ptrs_ref);
+        case_received++;
+        if (idle) begin
+          $display("error: idle while a PT-RS reference is valid");
+          errors++;
+        end
+        if (expected_ref.size() == 0) begin
+          $display("error: unexpected PT-RS reference %03x", actual);
+          errors++;
+        end else begin
+          logic [31:0] want;
+          want = expected_ref.pop_front();
+          refs_checked++;
+          if (actual !== want) begin
+            if (errors < 20) begin
+              $display("error: PT-RS reference %03x, expected %03x (symbol %0d, %0d left)", actual,
+                       want, want[7:4], expected_ref.size());
+            end
+            errors++;
+          end
+        end
+        if (ptrs_ref.last) begin
+          ptrs_pending--;
+          ref_started <= 1'b0;
+          idle_due <= !cmd_valid && ptrs_pending == 0;
+          if (ref_bubble_free) ref_bubble_checked++;
+        end else begin
+          ref_started <= 1'b1;
+        end
+      end
+    end else begin
+      ref_started <= 1'b0;
+      idle_due <= 1'b0;
+      ptrs_pending = 0;
     end
   end
 
@@ -385,7 +511,8 @@ module tb_ckd_dmrs;
 
   task automatic wait_idle();
     int waited = 0;
-    while (!idle || expected.size() > 0 || fill_queue.size() > 0 || seq_fill_valid) begin
+    while (!idle || expected.size() > 0 || expected_ref.size() > 0 || fill_queue.size() > 0 ||
+           seq_fill_valid) begin
       @(posedge clk);
       waited++;
       if (waited > IdleTimeout * 40) $fatal(1, "unit not idle after %0d cycles", waited);
@@ -418,17 +545,24 @@ module tb_ckd_dmrs;
     @(negedge clk);
     job = make_job(item);
     backpressure = item.backpressure;
+    ref_backpressure = item.ref_backpressure;
+    ref_bubble_free = item.ref_backpressure == 0;
     case_bubbles = 0;
     case_started = 1'b0;
     case_received = 0;
     foreach (item.expected[index]) expected.push_back(item.expected[index]);
     foreach (item.expected_seq[index]) expected_seq.push_back(item.expected_seq[index]);
+    foreach (item.expected_ref[index]) expected_ref.push_back(item.expected_ref[index]);
     fill_fast  = item.fast != 0;
     timing_off = item.dfts != 0;
     fill_rate  = item.backpressure;
     queue_fills(item);
     bubble_free = item.backpressure == 0 && item.dfts == 0;
-    foreach (item.counts[index]) bubble_free &= item.counts[index] >= BubbleFreeEntries;
+    foreach (item.counts[index]) begin
+      if (item.commands[index].pass != PassPtrs) begin
+        bubble_free &= item.counts[index] >= BubbleFreeEntries;
+      end
+    end
 
     if (item.abort == AbortNone) begin
       send_commands(item, 0);
@@ -465,6 +599,7 @@ module tb_ckd_dmrs;
       end
       expected.delete();
       expected_seq.delete();
+      expected_ref.delete();
       fill_queue.delete();
       accept_cycle.delete();
       accept_idle.delete();
@@ -474,6 +609,7 @@ module tb_ckd_dmrs;
         // the whole job again, its first command in the first cycle after reset
         foreach (item.expected[index]) expected.push_back(item.expected[index]);
         foreach (item.expected_seq[index]) expected_seq.push_back(item.expected_seq[index]);
+        foreach (item.expected_ref[index]) expected_ref.push_back(item.expected_ref[index]);
         queue_fills(item);
         rst_n = 1'b1;
         cmd_valid = 1'b1;
@@ -493,7 +629,7 @@ module tb_ckd_dmrs;
         errors++;
       end
     end
-    $display("%-24s prb %4d+%-3d crb %4d type %0d commands %0d pilots %0d bubbles %0d", item.name,
+    $display("%-24s prb %4d+%-3d crb %4d type %0d commands %0d outputs %0d bubbles %0d", item.name,
              item.prb_start, item.prb_count, item.carrier_start, item.type2 + 1,
              item.commands.size(), case_received, case_bubbles);
   endtask
@@ -505,6 +641,12 @@ module tb_ckd_dmrs;
 
     errors = 0;
     checked = 0;
+    refs_checked = 0;
+    ptrs_pending = 0;
+    ref_bubbles = 0;
+    ref_bubble_checked = 0;
+    idle_checked = 0;
+    ref_backpressure = 0;
     backpressure = 0;
     expect_first = 1'b1;
     first_seen = 1'b0;
@@ -537,11 +679,22 @@ module tb_ckd_dmrs;
       $display("error: no command was timed from idle");
       errors++;
     end
+    if (refs_checked == 0 || ref_bubble_checked == 0 || idle_checked == 0) begin
+      $display("error: no PT-RS reference, bubble-free symbol or idle after a terminator checked");
+      errors++;
+    end
+    if (ref_bubbles != 0) begin
+      $display("error: %0d empty cycles between PT-RS references without backpressure",
+               ref_bubbles);
+      errors++;
+    end
     $display(
         "cases %0d, pilots checked %0d, sequence values %0d, fill beats %0d (%0d timed), errors %0d",
         cases.size(), checked, seq_checked, fill_beats_taken, fill_checked, errors);
     $display("command to first pilot: at most %0d cycles from idle (%0d commands), %0d overall",
              latency_max_idle, latency_checked, latency_max);
+    $display("PT-RS references checked %0d, bubble-free symbols %0d, idle checks %0d",
+             refs_checked, ref_bubble_checked, idle_checked);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
     $finish;
