@@ -136,15 +136,25 @@ module ckd_dmrs_ptrs
     end
   end
 
+  // every port reads its own entry, so the choice only selects among four
+  ref_bits_t [Ports-1:0] head;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      head[port] = '0;
+      if (32'(send_index_q[port]) < Entries) begin
+        head[port] = store_q[port][send_index_q[port]];
+      end
+    end
+  end
+
   always_comb begin
     push_ref = '0;
     push_ref.symbol = send_symbol_q;
     push_ref.last = !any_active;
     if (any_active) begin
       push_ref.port = winner_port;
-      if (32'(send_index_q[winner_port]) < Entries) begin
-        {push_ref.neg_i, push_ref.neg_q} = store_q[winner_port][send_index_q[winner_port]];
-      end
+      {push_ref.neg_i, push_ref.neg_q} = head[winner_port];
     end
   end
 

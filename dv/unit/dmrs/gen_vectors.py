@@ -216,11 +216,13 @@ def ptrs_symbol_mask(symbol_start, symbol_count, dmrs_symbols, time_density):
     return mask
 
 
-def ptrs_re_offsets(layer, type2):
-    """Subcarriers within a PRB that are DMRS REs of the layer."""
+def ptrs_re_offsets(layer, type2, kprime=None):
+    """Subcarriers within a PRB that are DMRS REs of the layer, optionally of one k'."""
     if type2:
-        return [k for k in range(SUBCARRIERS_PER_PRB) if (k - layer["delta"]) % 6 in (0, 1)]
-    return [k for k in range(SUBCARRIERS_PER_PRB) if (k - layer["delta"]) % 2 == 0]
+        offsets = [k for k in range(SUBCARRIERS_PER_PRB) if (k - layer["delta"]) % 6 in (0, 1)]
+        return [k for k in offsets if kprime is None or (k - layer["delta"]) % 6 == kprime]
+    offsets = [k for k in range(SUBCARRIERS_PER_PRB) if (k - layer["delta"]) % 2 == 0]
+    return [k for k in offsets if kprime is None or (k - layer["delta"]) % 4 // 2 == kprime]
 
 
 def ptrs_rb_limit(prb_count, k):
@@ -254,7 +256,8 @@ def ptrs_job(rng, name, type2, pair, prb_count, ports, positions, carrier_start=
         rb_offset = spec.get("rb_offset",
                              int(rng.integers(0, ptrs_rb_limit(prb_count, k))))
         assert rb_offset < ptrs_rb_limit(prb_count, k)
-        re_offset = spec.get("re_offset", int(rng.choice(ptrs_re_offsets(layer, type2))))
+        re_offset = spec.get("re_offset", int(rng.choice(
+            ptrs_re_offsets(layer, type2, spec.get("kprime")))))
         assert re_offset in ptrs_re_offsets(layer, type2)
         job_ports[index] = {
             "layer": spec["layer"], "k": k, "re_offset": re_offset, "rb_offset": rb_offset,
@@ -290,14 +293,14 @@ def ptrs_jobs(rng):
     jobs = []
     # type 1, single symbol, two ports with K 2 and 4 and rb offsets
     jobs.append(ptrs_job(rng, "ptrs_type1_single", False, False, 23,
-                         {0: {"layer": 0, "k": 2, "l": 1, "rb_offset": 0},
-                          2: {"layer": 1, "k": 4, "l": 2, "rb_offset": 2}},
+                         {0: {"layer": 0, "k": 2, "l": 1, "rb_offset": 0, "kprime": 1},
+                          2: {"layer": 1, "k": 4, "l": 2, "rb_offset": 2, "kprime": 0}},
                          [2, 11], carrier_start=1500))
     # type 2, single symbol, three ports, K 4 with the largest offset
     jobs.append(ptrs_job(rng, "ptrs_type2_single", True, False, 19,
-                         {1: {"layer": 2, "k": 4, "l": 1, "rb_offset": 2},
-                          2: {"layer": 0, "k": 2, "l": 4, "rb_offset": 0},
-                          3: {"layer": 1, "k": 4, "l": 2, "rb_offset": 1}},
+                         {1: {"layer": 2, "k": 4, "l": 1, "rb_offset": 2, "kprime": 1},
+                          2: {"layer": 0, "k": 2, "l": 4, "rb_offset": 0, "kprime": 0},
+                          3: {"layer": 1, "k": 4, "l": 2, "rb_offset": 1, "kprime": 1}},
                          [3, 7, 11], backpressure=30, ref_backpressure=40))
     # type 1 double symbol, four ports on four layers, w_t on every layer
     jobs.append(ptrs_job(rng, "ptrs_type1_double_four", False, True, 31,
@@ -346,6 +349,16 @@ def ptrs_jobs(rng):
     jobs.append(ptrs_job(rng, "ptrs_after_mid_flush", True, True, 12,
                          {1: {"layer": 3, "k": 2, "l": 1}, 2: {"layer": 2, "k": 4, "l": 2}},
                          [4], backpressure=30, ref_backpressure=30))
+    # flush while references are sent, K 4 with k_ref^RB 3, then a job on the other layers
+    jobs.append(ptrs_job(rng, "ptrs_flush_mid_refs", False, False, 16,
+                         {0: {"layer": 2, "k": 4, "l": 1, "rb_offset": 3, "kprime": 1},
+                          1: {"layer": 3, "k": 2, "l": 1, "rb_offset": 1}},
+                         [2], backpressure=30, ref_backpressure=30, abort=ABORT_FLUSH,
+                         abort_after=2 * 16 * SUBCARRIERS_PER_PRB + 20))
+    jobs.append(ptrs_job(rng, "ptrs_after_ref_flush", False, False, 16,
+                         {0: {"layer": 0, "k": 4, "l": 2, "rb_offset": 3},
+                          1: {"layer": 1, "k": 2, "l": 2, "rb_offset": 1}},
+                         [2], ref_backpressure=30))
     # reset while references are sent, then the whole job from reset
     jobs.append(ptrs_job(rng, "ptrs_reset_mid_refs", False, False, 9,
                          {0: {"layer": 0, "k": 2, "l": 1}, 1: {"layer": 1, "k": 2, "l": 1}},
