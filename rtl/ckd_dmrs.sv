@@ -463,7 +463,7 @@ module ckd_dmrs
       .out_o      (pilot_o)
   );
 
-  // pt-rs references of the first DMRS symbol, {neg_i, neg_q} without covers
+  // PT-RS references of the first DMRS symbol, {neg_i, neg_q} without covers
   logic [MaxLayers-1:0][1:0] uncovered;
 
   always_comb begin

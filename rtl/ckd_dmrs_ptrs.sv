@@ -52,7 +52,7 @@ module ckd_dmrs_ptrs
   end
 
   always_ff @(posedge clk_i) begin
-    if (capture_i) begin
+    if (capture_i && job_i.ptrs) begin
       capture_prb_q  <= capture_prb_i;
       capture_sc_q   <= capture_sc_i;
       capture_bits_q <= capture_bits_i;
