@@ -13,6 +13,9 @@ module ckd_eq
     input logic grid_valid_i,
     output logic grid_ready_o,
     input grid_t grid_i,
+    input logic ptrs_ref_valid_i,
+    output logic ptrs_ref_ready_o,
+    input ptrs_ref_t ptrs_ref_i,
     input logic weights_valid_i,
     output logic weights_ready_o,
     input weights_t weights_i,
@@ -44,6 +47,10 @@ module ckd_eq
   localparam int unsigned PrbAddrWidth = $clog2(CarrierPrbs);
   localparam int unsigned MetaWords = CarrierPrbs * MaxLayers;
   localparam int unsigned MetaAddrWidth = $clog2(MetaWords);
+  localparam int unsigned PtrsEntries = 12;
+  localparam int unsigned EntryWidth = $clog2(PtrsEntries);
+  localparam int unsigned PhaseWidth = 24;
+  localparam int unsigned EntryReaders = 8;
 
   // per-prb values of one layer; the cfo becomes its drift over the
   // distance to the position when it is read
@@ -63,8 +70,26 @@ module ckd_eq
     logic [InvWidth-1:0] mean_inv_beta;
   } header_t;
 
+  // per-RE values of the port's layer for a PT-RS RE, which has a PRB of its own
+  typedef struct packed {
+    logic [PhaseWidth-1:0] phase;
+    phase16_t drift;
+    logic [ExpWidth-1:0] inv_beta_exp;
+    logic [InvWidth-1:0] inv_beta;
+    logic [ExpWidth-1:0] w_exp;
+  } ptrs_meta_t;
+
   // per RE tags that travel with the pipeline
   typedef struct packed {
+    logic ptrs;
+    logic ptrs_end;
+    logic [LayerWidth-1:0] ptrs_layer;
+    ptrs_port_t ptrs_port;
+    logic neg_i;
+    logic neg_q;
+    logic [EntryWidth-1:0] entry;
+    logic cpe_set;
+    logic [MaxLayers-1:0] layer_data;
     logic keep;
     logic data;
     logic first;
@@ -83,6 +108,7 @@ module ckd_eq
     logic [MaxLayers-1:0][SinrWidth-1:0] sinr;
     symbol_t symbol;
     logic data;
+    logic [MaxLayers-1:0] layer_data;
     logic last_of_symbol;
     logic last_of_job;
     logic release_bank;
@@ -223,22 +249,74 @@ module ckd_eq
   end
   assign residual = job_i.symbol_map[grid_i.symbol].dmrs && (cdm_group < job_i.cdm_no_data);
 
+  // pt-rs transfers and their references
+  logic is_ptrs;
+  logic ptrs_re;
+  logic ptrs_terminator;
+  logic symbol_start;
+  logic input_open;
+  logic ptrs_open;
+  logic cpe_measuring;
+  logic cpe_ready;
+  logic cpe_set_q;
+  logic [LayerWidth-1:0] ptrs_layer_in;
+  logic [EntryWidth-1:0] ptrs_entry_q;
+
+  assign is_ptrs = (grid_i.pass == PassPtrs);
+  assign ptrs_re = is_ptrs && !grid_i.last;
+  assign ptrs_terminator = is_ptrs && grid_i.last;
+  assign symbol_start = job_i.ptrs && !is_ptrs && grid_i.first;
+  assign ptrs_layer_in = job_i.ptrs_port[grid_i.ptrs_port].layer;
+
+  // The first RE of a data symbol in a PT-RS job waits for the symbol's cpe. A
+  // PT-RS transfer is taken together with its reference, and only once the
+  // angles of the previous PT-RS symbol are in the table.
   assign advance = skid_ready;
-  assign grid_ready_o = advance && complete_q[input_bank];
+  assign input_open = advance && complete_q[input_bank];
+  assign ptrs_open = input_open && is_ptrs && !cpe_measuring;
+  assign grid_ready_o = is_ptrs ? ptrs_open && ptrs_ref_valid_i :
+      input_open && (!symbol_start || cpe_ready);
+  assign ptrs_ref_ready_o = ptrs_open && grid_valid_i;
   assign accept = grid_valid_i && grid_ready_o;
 
   always_comb begin
     tag_in = '0;
-    tag_in.data = !residual;
-    tag_in.keep = !residual || grid_i.last || grid_i.last_of_job;
-    tag_in.first = grid_i.first;
-    tag_in.last = grid_i.last;
-    tag_in.last_of_job = grid_i.last_of_job;
-    tag_in.release_bank = grid_i.last && !later_symbol;
-    tag_in.load = (offset_now == '0);
+    tag_in.data = !residual && !is_ptrs;
+    tag_in.keep = !residual || grid_i.last || grid_i.last_of_job || is_ptrs;
+    tag_in.first = grid_i.first && !is_ptrs;
+    tag_in.last = grid_i.last && !is_ptrs;
+    tag_in.last_of_job = grid_i.last_of_job && !is_ptrs;
+    tag_in.release_bank = grid_i.last && !later_symbol && !is_ptrs;
+    tag_in.load = is_ptrs ? ptrs_re : (offset_now == '0);
     tag_in.symbol = grid_i.symbol;
     tag_in.bank = input_bank;
     tag_in.slot = (offset_now == '0) ? !slot_q : slot_q;
+    tag_in.ptrs = is_ptrs;
+    tag_in.ptrs_end = ptrs_terminator;
+    tag_in.ptrs_layer = ptrs_layer_in;
+    tag_in.ptrs_port = grid_i.ptrs_port;
+    tag_in.neg_i = ptrs_ref_i.neg_i;
+    tag_in.neg_q = ptrs_ref_i.neg_q;
+    tag_in.entry = ptrs_entry_q;
+    tag_in.cpe_set = symbol_start ? !cpe_set_q : cpe_set_q;
+    tag_in.layer_data = grid_i.layer_data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpe_set_q <= 1'b0;
+      ptrs_entry_q <= '0;
+    end else if (flush_i) begin
+      cpe_set_q <= 1'b0;
+      ptrs_entry_q <= '0;
+    end else if (accept) begin
+      if (symbol_start) begin
+        cpe_set_q <= !cpe_set_q;
+      end
+      if (ptrs_re) begin
+        ptrs_entry_q <= (ptrs_entry_q == EntryWidth'(PtrsEntries - 1)) ? '0 : ptrs_entry_q + 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -250,7 +328,7 @@ module ckd_eq
       offset_q <= '0;
       prb_q <= '0;
       slot_q <= 1'b0;
-    end else if (accept) begin
+    end else if (accept && !is_ptrs) begin
       offset_q <= (offset_now == OffsetWidth'(SubcarriersPerPrb - 1)) ? '0 : offset_now + 1'b1;
       prb_q <= prb_now + prb_t'(offset_now == OffsetWidth'(SubcarriersPerPrb - 1));
       slot_q <= tag_in.slot;
@@ -279,15 +357,19 @@ module ckd_eq
     end
   end
 
-  // stage enable of kept REs, per layer
+  // stage enable of kept REs, per layer; a PT-RS RE steps only its port's layer
   logic [Depth:0] live;
+  logic [Depth:0][MaxLayers-1:0] lane;
   logic [Depth:0][MaxLayers-1:0] step;
 
   always_comb begin
     for (int unsigned stage = 0; stage <= Depth; stage++) begin
       live[stage] = valid_q[stage] && tag_q[stage].keep;
       for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-        step[stage][layer] = advance && live[stage] && job_i.layer_enable[layer];
+        lane[stage][layer] = !tag_q[stage].ptrs || (!tag_q[stage].ptrs_end &&
+            (tag_q[stage].ptrs_layer == LayerWidth'(layer)));
+        step[stage][layer] = advance && live[stage] && job_i.layer_enable[layer] &&
+            lane[stage][layer];
       end
     end
   end
@@ -295,13 +377,17 @@ module ckd_eq
   // weight rams per bank: the weights of a layer pair in one word, and one
   // meta word per layer
   logic read_now;
+  logic ptrs_read;
+  prb_t read_prb;
   logic [Pairs-1:0] pair_enable;
   logic [Pairs-1:0][PairWidth-1:0] write_pair;
   logic [Pairs-1:0][PairWidth-1:0] read_pair[Banks];
   meta_t write_meta;
   meta_t read_meta[Banks];
 
-  assign read_now = accept && tag_in.load;
+  assign read_now  = accept && tag_in.load && !is_ptrs;
+  assign ptrs_read = accept && ptrs_re;
+  assign read_prb  = is_ptrs ? grid_i.prb : prb_now;
 
   always_comb begin
     for (int unsigned pair = 0; pair < Pairs; pair++) begin
@@ -330,10 +416,10 @@ module ckd_eq
   logic [MetaAddrWidth-1:0] meta_read_addr;
   logic signed [DistanceWidth-1:0] read_distance;
 
-  assign meta_layer = read_now ? '0 : meta_layer_q;
-  assign meta_bank = read_now ? input_bank : meta_bank_q;
-  assign meta_read = (read_now || meta_active_q) && job_i.layer_enable[meta_layer];
-  assign meta_read_addr = read_now ? MetaAddrWidth'({prb_now, meta_layer}) :
+  assign meta_layer = ptrs_read ? ptrs_layer_in : read_now ? '0 : meta_layer_q;
+  assign meta_bank = (read_now || ptrs_read) ? input_bank : meta_bank_q;
+  assign meta_read = ptrs_read || ((read_now || meta_active_q) && job_i.layer_enable[meta_layer]);
+  assign meta_read_addr = (read_now || ptrs_read) ? MetaAddrWidth'({read_prb, meta_layer}) :
       MetaAddrWidth'({meta_prb_q, meta_layer});
   assign read_distance = $signed(
       {2'b00, grid_i.symbol, 1'b0}
@@ -372,7 +458,8 @@ module ckd_eq
 
       assign write = write_busy && (write_layer_q == '0) && (weights_i.bank == BankId) &&
           pair_enable[pair];
-      assign read = read_now && (input_bank == BankId) && pair_enable[pair];
+      assign read = (input_bank == BankId) && ((read_now && pair_enable[pair]) ||
+          (ptrs_read && (ptrs_layer_in[LayerWidth-1:1] == (LayerWidth - 1)'(pair))));
 
       ckd_ram_sp #(
           .Words(CarrierPrbs),
@@ -381,7 +468,7 @@ module ckd_eq
           .clk_i  (clk_i),
           .req_i  (write || read),
           .we_i   (write),
-          .addr_i (write ? PrbAddrWidth'(weights_i.prb) : PrbAddrWidth'(prb_now)),
+          .addr_i (write ? PrbAddrWidth'(weights_i.prb) : PrbAddrWidth'(read_prb)),
           .wdata_i(write_pair[pair]),
           .rdata_o(read_pair[bank][pair])
       );
@@ -449,7 +536,8 @@ module ckd_eq
 
   always_comb begin
     for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      load_step[layer] = advance && valid_q[0] && tag_q[0].load && job_i.layer_enable[layer];
+      load_step[layer] = advance && valid_q[0] && tag_q[0].load && job_i.layer_enable[layer] &&
+          lane[0][layer];
     end
   end
 
@@ -478,6 +566,13 @@ module ckd_eq
   logic signed [DistanceWidth-1:0] drift_distance_q;
   phase16_t drift_cfo_q;
   meta_t captured;
+  phase16_t drift;
+  logic capture_ptrs_q;
+  logic [EntryWidth-1:0] capture_entry_q;
+  logic drift_ptrs_q;
+  logic [EntryWidth-1:0] drift_entry_q;
+  sc_t ptrs_k_q;
+  ptrs_meta_t [PtrsEntries-1:0] ptrs_meta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -497,39 +592,85 @@ module ckd_eq
       capture_layer_q <= meta_layer;
       capture_bank_q <= meta_bank;
       capture_slot_q <= read_now ? tag_in.slot : meta_slot_q;
-      capture_distance_q <= read_now ? read_distance : meta_distance_q;
+      capture_distance_q <= (read_now || ptrs_read) ? read_distance : meta_distance_q;
+      capture_ptrs_q <= ptrs_read;
+      capture_entry_q <= ptrs_entry_q;
+    end
+    if (ptrs_read) begin
+      ptrs_k_q <= grid_i.sc - sc_t'(job_i.prb_start * SubcarriersPerPrb);
     end
   end
 
   assign captured = read_meta[capture_bank_q];
 
+  assign drift = 16'(drift_cfo_q * drift_distance_q);
+
   always_ff @(posedge clk_i) begin
-    if (capture_q) begin
+    if (capture_q && !capture_ptrs_q) begin
       meta_q[capture_slot_q][capture_layer_q].sinr <= captured.sinr;
       meta_q[capture_slot_q][capture_layer_q].inv_beta_exp <= captured.inv_beta_exp;
       meta_q[capture_slot_q][capture_layer_q].inv_beta <= captured.inv_beta;
       meta_q[capture_slot_q][capture_layer_q].w_exp <= captured.w_exp;
+    end
+    if (capture_q) begin
       drift_cfo_q <= captured.cfo;
       drift_layer_q <= capture_layer_q;
       drift_slot_q <= capture_slot_q;
       drift_distance_q <= capture_distance_q;
+      drift_ptrs_q <= capture_ptrs_q;
+      drift_entry_q <= capture_entry_q;
     end
-    if (drift_valid_q) begin
-      meta_q[drift_slot_q][drift_layer_q].cfo <= 16'(drift_cfo_q * drift_distance_q);
+    if (drift_valid_q && !drift_ptrs_q) begin
+      meta_q[drift_slot_q][drift_layer_q].cfo <= drift;
+    end
+  end
+
+  // A PT-RS RE keeps its port layer's values in an entry of its own, because
+  // its neighbours sit in other PRBs. The ramp phase of its subcarrier is
+  // formed here with one multiply instead of the accumulator of a data symbol.
+  always_ff @(posedge clk_i) begin
+    if (capture_q && capture_ptrs_q) begin
+      ptrs_meta_q[capture_entry_q].w_exp <= captured.w_exp;
+      ptrs_meta_q[capture_entry_q].inv_beta <= captured.inv_beta;
+      ptrs_meta_q[capture_entry_q].inv_beta_exp <= captured.inv_beta_exp;
+      ptrs_meta_q[capture_entry_q].phase <=
+          PhaseWidth'(slope_q.slope[capture_layer_q]) * PhaseWidth'(ptrs_k_q);
+    end
+    if (drift_valid_q && drift_ptrs_q) begin
+      ptrs_meta_q[drift_entry_q].drift <= drift;
     end
   end
 
   // per-layer datapath; DFT-s-OFDM takes the segment mean of the bias terms
   cplx16_t [MaxLayers-1:0] x;
+  logic [MaxLayers-1:0][ExpWidth-1:0] w_exp;
   logic [MaxLayers-1:0][InvWidth-1:0] inv_beta;
   logic [MaxLayers-1:0][ExpWidth-1:0] inv_beta_exp;
   logic [MaxLayers-1:0][SinrWidth-1:0] sinr;
+  phase16_t [MaxLayers-1:0] layer_drift;
+  phase16_t [MaxLayers-1:0] layer_cpe;
+  phase16_t [1:0][MaxLayers-1:0] cpe_sets;
 
   always_comb begin
     for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      w_exp[layer] = meta_q[tag_q[4].slot][layer].w_exp;
       inv_beta[layer] = meta_q[tag_q[6].slot][layer].inv_beta;
+      layer_drift[layer] = meta_q[tag_q[6].slot][layer].cfo;
       inv_beta_exp[layer] = meta_q[tag_q[7].slot][layer].inv_beta_exp;
       sinr[layer] = meta_q[tag_q[Depth].slot][layer].sinr;
+      layer_cpe[layer] = '0;
+      if (tag_q[4].ptrs) begin
+        w_exp[layer] = ptrs_meta_q[tag_q[4].entry].w_exp;
+      end
+      if (tag_q[6].ptrs) begin
+        inv_beta[layer] = ptrs_meta_q[tag_q[6].entry].inv_beta;
+        layer_drift[layer] = ptrs_meta_q[tag_q[6].entry].drift;
+      end else if (job_i.ptrs) begin
+        layer_cpe[layer] = cpe_sets[tag_q[6].cpe_set][layer];
+      end
+      if (tag_q[7].ptrs) begin
+        inv_beta_exp[layer] = ptrs_meta_q[tag_q[7].entry].inv_beta_exp;
+      end
     end
     if (job_i.dfts) begin
       inv_beta[0] = header_q[tag_q[6].bank].mean_inv_beta;
@@ -551,9 +692,11 @@ module ckd_eq
     end
 
     // every RE, dropped or not, advances the ramp accumulator
-    assign phase_step  = advance && valid_q[4] && job_i.layer_enable[layer];
-    assign table_step  = advance && (live[7] || live[8]) && job_i.layer_enable[layer];
-    assign rotate_step = advance && (live[9] || live[10]) && job_i.layer_enable[layer];
+    assign phase_step = advance && valid_q[4] && job_i.layer_enable[layer] && lane[4][layer];
+    assign table_step = advance && ((live[7] && lane[7][layer]) || (live[8] && lane[8][layer])) &&
+        job_i.layer_enable[layer];
+    assign rotate_step = advance && ((live[9] && lane[9][layer]) ||
+        (live[10] && lane[10][layer])) && job_i.layer_enable[layer];
 
     ckd_eq_layer #(
         .TermWidth(TermWidth),
@@ -567,15 +710,18 @@ module ckd_eq
         .table_step_i    (table_step),
         .rotate_step_i   (rotate_step),
         .first_i         (tag_q[4].first),
+        .ptrs_i          (tag_q[4].ptrs),
+        .ptrs_phase_i    (ptrs_meta_q[tag_q[4].entry].phase),
         .antenna_enable_i(job_i.antenna_enable),
         .w_i             (w1_q[layer]),
         .y_i             (y1_q),
         .y_sum_i         (y_sum1_q),
         .y_diff_i        (y_diff1_q),
-        .w_exp_i         (meta_q[tag_q[4].slot][layer].w_exp),
+        .w_exp_i         (w_exp[layer]),
         .inv_beta_i      (inv_beta[layer]),
         .inv_beta_exp_i  (inv_beta_exp[layer]),
-        .drift_i         (meta_q[tag_q[6].slot][layer].cfo),
+        .drift_i         (layer_drift[layer]),
+        .cpe_i           (layer_cpe[layer]),
         .slope_i         (slope_q.slope[layer]),
         .x_o             (x[layer])
     );
@@ -599,6 +745,7 @@ module ckd_eq
     end
     skid_in.symbol = tag_q[Depth].symbol;
     skid_in.data = tag_q[Depth].data;
+    skid_in.layer_data = tag_q[Depth].data ? tag_q[Depth].layer_data : '0;
     skid_in.last_of_symbol = tag_q[Depth].last;
     skid_in.last_of_job = tag_q[Depth].last_of_job;
     skid_in.release_bank = tag_q[Depth].release_bank;
@@ -611,7 +758,7 @@ module ckd_eq
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (live[Depth]),
+      .in_valid_i (live[Depth] && !tag_q[Depth].ptrs),
       .in_ready_o (skid_ready),
       .in_i       (skid_in),
       .out_valid_o(skid_valid),
@@ -628,6 +775,7 @@ module ckd_eq
     out_payload.sinr = skid_out.sinr;
     out_payload.symbol = skid_out.symbol;
     out_payload.data = skid_out.data;
+    out_payload.layer_data = skid_out.layer_data;
     out_payload.last_of_symbol = skid_out.last_of_symbol;
     out_payload.last_of_job = skid_out.last_of_job;
     if (skid_out.last_of_job) begin
@@ -643,12 +791,46 @@ module ckd_eq
   assign release_fire = skid_valid && out_ready && skid_out.release_bank;
   assign release_bank_id = skid_out.bank;
 
+  // PT-RS correlation of the port's layer, angles, cpe table and interpolation
+  logic term_valid;
+  logic close;
+  logic job_end;
+  logic cpe_idle;
+
+  assign term_valid = advance && valid_q[Depth] && tag_q[Depth].ptrs && !tag_q[Depth].ptrs_end;
+  assign close = advance && valid_q[Depth] && tag_q[Depth].ptrs_end;
+  assign job_end = skid_valid && out_ready && skid_out.last_of_job;
+
+  ckd_eq_cpe u_cpe (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .clear_i         (job_end),
+      .job_i           (job_i),
+      .terminator_i    (accept && ptrs_terminator),
+      .term_valid_i    (term_valid),
+      .term_port_i     (tag_q[Depth].ptrs_port),
+      .term_x_i        (x[tag_q[Depth].ptrs_layer]),
+      .term_neg_i_i    (tag_q[Depth].neg_i),
+      .term_neg_q_i    (tag_q[Depth].neg_q),
+      .close_i         (close),
+      .close_symbol_i  (tag_q[Depth].symbol),
+      .request_i       (grid_valid_i && symbol_start),
+      .request_symbol_i(grid_i.symbol),
+      .request_set_i   (!cpe_set_q),
+      .taken_i         (accept && symbol_start),
+      .measuring_o     (cpe_measuring),
+      .ready_o         (cpe_ready),
+      .cpe_o           (cpe_sets),
+      .idle_o          (cpe_idle)
+  );
+
   // idle
   logic pipeline_empty;
 
   always_comb begin
     pipeline_empty = 1'b1;
-    pipeline_empty = (valid_q == '0);
+    pipeline_empty = (valid_q == '0) && cpe_idle;
   end
 
   // a prb transfer half written into the meta words counts as work
@@ -681,13 +863,13 @@ module ckd_eq
 
   subcarrier_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    accept |-> (32'(grid_i.sc) ==
+    accept && !is_ptrs |-> (32'(grid_i.sc) ==
       (32'(job_i.prb_start) + 32'(prb_now)) * SubcarriersPerPrb + 32'(offset_now)))
   else $error("ckd_eq: subcarrier out of order");
 
   prb_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    accept |-> (prb_now < job_i.prb_count))
+    accept |-> ((is_ptrs ? grid_i.prb : prb_now) < job_i.prb_count))
   else $error("ckd_eq: PRB beyond the allocation");
 
   logic last_in_flight;
@@ -812,6 +994,58 @@ module ckd_eq
     ))
     else $error("ckd_eq: disabled layer multiplier operands moved");
   end
+
+  ptrs_ref_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    ptrs_ref_valid_i && !ptrs_ref_ready_o |=> ptrs_ref_valid_i && $stable(
+      ptrs_ref_i
+  ))
+  else $error("ckd_eq: PT-RS reference changed before it was taken");
+
+  ptrs_ref_joined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    ptrs_ref_valid_i && ptrs_ref_ready_o |-> accept && is_ptrs)
+  else $error("ckd_eq: PT-RS reference taken without its grid transfer");
+
+  ptrs_ref_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    accept && is_ptrs |-> (ptrs_ref_i.symbol == grid_i.symbol) &&
+      (ptrs_ref_i.last == grid_i.last) && (grid_i.last || (ptrs_ref_i.port == grid_i.ptrs_port)))
+  else $error("ckd_eq: PT-RS reference out of step with the grid");
+
+  ptrs_in_ptrs_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    accept && is_ptrs |-> job_i.ptrs && !job_i.dfts &&
+      (grid_i.last || job_i.ptrs_port[grid_i.ptrs_port].symbols[grid_i.symbol]))
+  else $error("ckd_eq: PT-RS transfer of a port or symbol without PT-RS");
+
+  ptrs_subcarrier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    accept && ptrs_re |-> (32'(grid_i.sc) ==
+      (32'(job_i.prb_start) + 32'(grid_i.prb)) * SubcarriersPerPrb +
+      32'(job_i.ptrs_port[grid_i.ptrs_port].re_offset)))
+  else $error("ckd_eq: PT-RS RE off its port's subcarrier");
+
+  ptrs_not_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    valid_q[Depth] && tag_q[Depth].ptrs |-> !tag_q[Depth].release_bank && !tag_q[Depth].last &&
+      !tag_q[Depth].last_of_job && !tag_q[Depth].data)
+  else $error("ckd_eq: PT-RS transfer would end a symbol or release a bank");
+
+  // an entry is reused only after its RE has left the stages that read it
+  logic [EntryReaders-1:1] entry_in_use;
+
+  always_comb begin
+    for (int unsigned stage = 1; stage < EntryReaders; stage++) begin
+      entry_in_use[stage] = valid_q[stage] && tag_q[stage].ptrs && !tag_q[stage].ptrs_end &&
+          (tag_q[stage].entry == capture_entry_q);
+    end
+  end
+
+  ptrs_entry_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    capture_q && capture_ptrs_q |-> (entry_in_use == '0))
+  else $error("ckd_eq: PT-RS entry rewritten while an RE still reads it");
 
   idle_holds_no_work :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

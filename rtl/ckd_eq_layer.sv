@@ -15,6 +15,8 @@ module ckd_eq_layer
     input logic table_step_i,
     input logic rotate_step_i,
     input logic first_i,
+    input logic ptrs_i,
+    input logic [23:0] ptrs_phase_i,
     input logic [MaxAntennas-1:0] antenna_enable_i,
     input cplx16_t [MaxAntennas-1:0] w_i,
     input cplx16_t [MaxAntennas-1:0] y_i,
@@ -24,6 +26,7 @@ module ckd_eq_layer
     input logic [15:0] inv_beta_i,
     input logic [5:0] inv_beta_exp_i,
     input phase16_t drift_i,
+    input phase16_t cpe_i,
     input phase24_t slope_i,
     output cplx16_t x_o
 );
@@ -218,7 +221,8 @@ module ckd_eq_layer
     end
   end
 
-  // rotation phase: ramp restore and the prb's cfo drift
+  // rotation phase: ramp restore, the prb's cfo drift and the symbol's cpe. A
+  // PT-RS RE brings the ramp phase of its own subcarrier.
   logic [PhaseWidth-1:0] phi_acc_q;
   logic [PhaseWidth-1:0] phi_q;
   logic [15:0] ramp_q;
@@ -229,20 +233,20 @@ module ckd_eq_layer
       phi_acc_q <= '0;
     end else if (flush_i) begin
       phi_acc_q <= '0;
-    end else if (phase_step_i) begin
+    end else if (phase_step_i && !ptrs_i) begin
       phi_acc_q <= (first_i ? '0 : phi_acc_q) + slope_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (phase_step_i) begin
-      phi_q <= first_i ? '0 : phi_acc_q;
+      phi_q <= ptrs_i ? ptrs_phase_i : (first_i ? '0 : phi_acc_q);
     end
     if (step_i[5]) begin
       ramp_q <= 16'((PhaseHalf - phi_q) >> 8);
     end
     if (step_i[6]) begin
-      psi_q <= ramp_q - drift_i;
+      psi_q <= ramp_q - drift_i - cpe_i;
     end
   end
 

@@ -1,13 +1,17 @@
 module tb_ckd_eq;
   import ckd_pkg::*;
 
-  localparam int unsigned JobFields = 15;
+  localparam int unsigned JobFields = 21;
   localparam int unsigned WeightFields = 2 + MaxLayers * (5 + 2 * MaxAntennas);
   localparam int unsigned HeaderFields = 2 + MaxLayers * 4 + 3;
-  localparam int unsigned GridFields = 6 + 2 * MaxAntennas;
+  localparam int unsigned GridFields = 10 + 2 * MaxAntennas;
+  localparam int unsigned PortFields = 11;
   localparam int unsigned DrainCycles = 40;
   localparam int unsigned StallLimit = 20000;
   localparam int unsigned FullRateSlack = 20;
+  localparam int unsigned InterpolationStall = 7;
+  localparam int unsigned MeasureStall = 15;
+  localparam int unsigned PortStall = 11;
 
   logic clk;
   logic rst_n;
@@ -22,6 +26,9 @@ module tb_ckd_eq;
   logic llr_valid;
   logic llr_ready;
   eq_t llr;
+  logic ptrs_ref_valid;
+  logic ptrs_ref_ready;
+  ptrs_ref_t ptrs_ref;
   logic tdec_valid;
   logic tdec_ready;
   eq_t tdec;
@@ -39,6 +46,9 @@ module tb_ckd_eq;
       .grid_valid_i   (grid_valid),
       .grid_ready_o   (grid_ready),
       .grid_i         (grid),
+      .ptrs_ref_valid_i(ptrs_ref_valid),
+      .ptrs_ref_ready_o(ptrs_ref_ready),
+      .ptrs_ref_i     (ptrs_ref),
       .weights_valid_i(weights_valid),
       .weights_ready_o(weights_ready),
       .weights_i      (weights),
@@ -65,6 +75,8 @@ module tb_ckd_eq;
   weights_t weight_list[$];
   logic weight_waits[$];
   grid_t grid_list[$];
+  ptrs_ref_t ref_list[$];
+  bit logging;
   int file;
   int out_file;
   string line;
@@ -89,13 +101,14 @@ module tb_ckd_eq;
     weight_list.delete();
     weight_waits.delete();
     grid_list.delete();
+    ref_list.delete();
     if (!next_line(line)) $fatal(1, "stimulus ends without X");
     void'($sscanf(line, "%s", kind));
     if (kind == "X") return;
     if (kind != "J") $fatal(1, "expected a job line: %s", line);
     count = $sscanf(
         line,
-        "J %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+        "J %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
         field[0],
         field[1],
         field[2],
@@ -110,7 +123,13 @@ module tb_ckd_eq;
         field[11],
         field[12],
         field[13],
-        field[14]
+        field[14],
+        field[15],
+        field[16],
+        field[17],
+        field[18],
+        field[19],
+        field[20]
     );
     if (count != JobFields) $fatal(1, "unparsed job line: %s", line);
     found = 1;
@@ -121,7 +140,12 @@ module tb_ckd_eq;
     job.antenna_enable = 4'(field[3]);
     job.dmrs_type2 = field[4][0];
     job.cdm_no_data = 2'(field[5]);
-    job.dfts = field[14][0];
+    job.dfts = field[15][0];
+    job.ptrs = field[16][0];
+    job.ptrs_take = 4'(field[17]);
+    for (int layer = 0; layer < MaxLayers; layer++) begin
+      job.ptrs_take_port[layer] = ptrs_port_t'(field[18] >> (2 * layer));
+    end
     for (int symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
       if (!next_line(line)) $fatal(1, "missing symbol line");
       if ($sscanf(line, "M %h %h %h %h %h", v[0], v[1], v[2], v[3], v[4]) != 5)
@@ -130,6 +154,34 @@ module tb_ckd_eq;
       job.symbol_map[v[0]].data = v[2][0];
       job.symbol_map[v[0]].second = v[3][0];
       job.symbol_map[v[0]].position = position_t'(v[4]);
+    end
+    for (int port = 0; port < MaxPtrsPorts; port++) begin
+      if (!next_line(line)) $fatal(1, "missing port line");
+      if ($sscanf(
+              line,
+              "P %h %h %h %h %h %h %h %h %h %h",
+              v[0],
+              v[1],
+              v[2],
+              v[3],
+              v[4],
+              v[5],
+              v[6],
+              v[7],
+              v[8],
+              v[9]
+          ) != PortFields - 1)
+        $fatal(1, "unparsed port line: %s", line);
+      job.ptrs_port[v[0]].enable = v[1][0];
+      job.ptrs_port[v[0]].layer = 2'(v[2]);
+      job.ptrs_port[v[0]].stream = 2'(v[3]);
+      job.ptrs_port[v[0]].own_layers = 4'(v[4]);
+      job.ptrs_port[v[0]].density4 = v[5][0];
+      job.ptrs_port[v[0]].re_offset = 4'(v[6]);
+      job.ptrs_port[v[0]].rb_offset = 2'(v[7]);
+      job.ptrs_port[v[0]].prbs = prb_t'(v[8]);
+      job.ptrs_port[v[0]].symbols = symbol_mask_t'(v[9]);
+      job.ptrs_symbols |= symbol_mask_t'(v[9]);
     end
     after_header = 1;
     for (int index = 0; index < field[6]; index++) begin
@@ -206,7 +258,7 @@ module tb_ckd_eq;
       if (!next_line(line)) $fatal(1, "missing grid line");
       if ($sscanf(
               line,
-              "G %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "G %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               v[0],
               v[1],
               v[2],
@@ -220,23 +272,42 @@ module tb_ckd_eq;
               v[10],
               v[11],
               v[12],
-              v[13]
+              v[13],
+              v[14],
+              v[15],
+              v[16],
+              v[17]
           ) != GridFields)
         $fatal(1, "unparsed grid line: %s", line);
       g = '0;
       g.sc = sc_t'(v[0]);
       g.symbol = symbol_t'(v[1]);
       g.position = position_t'(v[2]);
-      g.pass = PassData;
       g.first = v[3][0];
       g.last = v[4][0];
       g.last_of_pass = v[5][0];
       g.last_of_job = v[5][0];
+      g.pass = pass_e'(v[6]);
+      g.prb = prb_t'(v[7]);
+      g.ptrs_port = ptrs_port_t'(v[8]);
+      g.layer_data = 4'(v[9]);
       for (int antenna = 0; antenna < MaxAntennas; antenna++) begin
-        g.re[antenna].i = 16'(v[6+2*antenna]);
-        g.re[antenna].q = 16'(v[7+2*antenna]);
+        g.re[antenna].i = 16'(v[10+2*antenna]);
+        g.re[antenna].q = 16'(v[11+2*antenna]);
       end
       grid_list.push_back(g);
+    end
+    for (int index = 0; index < field[19]; index++) begin
+      ptrs_ref_t r;
+      if (!next_line(line)) $fatal(1, "missing reference line");
+      if ($sscanf(line, "R %h %h %h %h %h", v[0], v[1], v[2], v[3], v[4]) != 5)
+        $fatal(1, "unparsed reference line: %s", line);
+      r.neg_i = v[0][0];
+      r.neg_q = v[1][0];
+      r.port = ptrs_port_t'(v[2]);
+      r.symbol = symbol_t'(v[3]);
+      r.last = v[4][0];
+      ref_list.push_back(r);
     end
   endtask
 
@@ -249,6 +320,7 @@ module tb_ckd_eq;
     for (int layer = 0; layer < MaxLayers; layer++) begin
       $fwrite(out_file, " %h", value.sinr[layer]);
     end
+    $fwrite(out_file, " %h", value.layer_data);
     if (value.last_of_job) begin
       for (int layer = 0; layer < MaxLayers; layer++)
       $fwrite(out_file, " %h", value.slope.slope[layer]);
@@ -263,9 +335,22 @@ module tb_ckd_eq;
   endfunction
 
   // drive one job; every stream has random valid or ready
-  task automatic run_job();
+  // CPE table writes, in order
+  always @(posedge clk) begin
+    if (rst_n && !flush && logging && dut.u_cpe.angle_write) begin
+      $fwrite(out_file, "C %h %h %h\n", dut.u_cpe.angle_symbol_q, dut.u_cpe.angle_port_q,
+              dut.u_cpe.angle_value);
+    end
+  end
+
+  task automatic run_job(int number);
     int weight_index;
     int grid_index;
+    int ref_index;
+    int data_symbols;
+    int ptrs_symbols;
+    int measured_ports;
+    int stall_budget;
     int out_count;
     int cycles;
     int stall;
@@ -274,6 +359,8 @@ module tb_ckd_eq;
     bit aborted;
     weight_index = 0;
     grid_index = 0;
+    ref_index = 0;
+    logging = (field[9] == 0) && (field[20] == 0);
     out_count = 0;
     cycles = 0;
     stall = 0;
@@ -281,7 +368,7 @@ module tb_ckd_eq;
     last_output = 0;
     aborted = 0;
     while (out_count < field[8] || weight_index < weight_list.size() ||
-           grid_index < grid_list.size()) begin
+           grid_index < grid_list.size() || ref_index < ref_list.size()) begin
       @(posedge clk);
       cycles++;
       stall++;
@@ -294,23 +381,28 @@ module tb_ckd_eq;
         grid_index++;
         stall = 0;
       end
+      if (ptrs_ref_valid && ptrs_ref_ready) begin
+        ref_index++;
+        stall = 0;
+      end
       if (job.dfts ? llr_valid : tdec_valid) begin
         $display("ERROR: valid on the port the job does not use");
         errors++;
       end
       if (out_valid && out_ready) begin
-        if (field[9] == 0) log_output(out_data);
+        if (logging) log_output(out_data);
         out_count++;
         last_output = cycles;
         stall = 0;
       end
-      if (field[9] != 0 && cycles == field[9]) begin
+      if ((field[9] != 0 && cycles == field[9]) || (field[20] != 0 && grid_index == field[20])) begin
         aborted = 1;
         break;
       end
       if (stall > StallLimit) begin
-        $display("FAIL: no progress, weights %0d/%0d grid %0d/%0d outputs %0d/%0d", weight_index,
-                 weight_list.size(), grid_index, grid_list.size(), out_count, field[8]);
+        $display("FAIL: no progress, weights %0d/%0d grid %0d/%0d references %0d/%0d outputs %0d/%0d",
+                 weight_index, weight_list.size(), grid_index, grid_list.size(), ref_index,
+                 ref_list.size(), out_count, field[8]);
         $finish;
       end
       // weights, a new segment waits for its bank
@@ -331,23 +423,31 @@ module tb_ckd_eq;
           grid <= grid_list[grid_index];
         end
       end
+      if (!(ptrs_ref_valid && !ptrs_ref_ready)) begin
+        ptrs_ref_valid <= 1'b0;
+        if (ref_index < ref_list.size() && ($urandom_range(99) < field[13])) begin
+          ptrs_ref_valid <= 1'b1;
+          ptrs_ref <= ref_list[ref_index];
+        end
+      end
       llr_ready  <= ($urandom_range(99) < field[12]);
       tdec_ready <= ($urandom_range(99) < field[12]);
     end
     weights_valid <= 1'b0;
     grid_valid <= 1'b0;
-    if (aborted && field[13] != 0) begin
+    ptrs_ref_valid <= 1'b0;
+    if (aborted && field[14] != 0) begin
       // reset in mid-traffic; no port may accept while it is held
       #1 rst_n = 1'b0;
       repeat (2) begin
         @(posedge clk);
-        if (grid_ready || weights_ready) begin
+        if (grid_ready || weights_ready || ptrs_ref_ready) begin
           $display("ERROR: ready during reset");
           errors++;
         end
       end
       #1 rst_n = 1'b1;
-      if (grid_ready || weights_ready || llr_valid || bank_busy != '0) begin
+      if (grid_ready || weights_ready || ptrs_ref_ready || llr_valid || bank_busy != '0) begin
         $display("ERROR: ready or valid in the first cycle after reset");
         errors++;
       end
@@ -364,12 +464,33 @@ module tb_ckd_eq;
       end
       return;
     end
-    // one RE position per cycle once the weights are in
-    if (field[10] == 100 && field[11] == 100 && field[12] == 100 &&
-        last_output - first_grid > grid_list.size() + FullRateSlack) begin
-      $display("ERROR: %0d grid transfers took %0d cycles at full rate", grid_list.size(),
-               last_output - first_grid);
-      errors++;
+    // One RE position per cycle once the weights are in. A PT-RS job may hold
+    // the first RE of each data symbol for its CPE, and the RE after each PT-RS
+    // symbol for that symbol's angles.
+    data_symbols = 0;
+    ptrs_symbols = 0;
+    measured_ports = 0;
+    foreach (grid_list[index]) begin
+      if (grid_list[index].pass == PassData && grid_list[index].first) data_symbols++;
+      if (grid_list[index].pass == PassPtrs && grid_list[index].last) begin
+        ptrs_symbols++;
+        for (int port = 0; port < MaxPtrsPorts; port++) begin
+          if (job.ptrs_port[port].enable && job.ptrs_port[port].symbols[grid_list[index].symbol])
+            measured_ports++;
+        end
+      end
+    end
+    stall_budget = job.ptrs ? InterpolationStall * data_symbols + MeasureStall * ptrs_symbols +
+        PortStall * measured_ports : 0;
+    if (field[10] == 100 && field[11] == 100 && field[12] == 100) begin
+      $display("job %0d: %0d grid transfers in %0d cycles at full rate, %0d data symbols, %0d PT-RS symbols, %0d port angles",
+               number, grid_list.size(), last_output - first_grid, data_symbols, ptrs_symbols,
+               measured_ports);
+      if (last_output - first_grid > grid_list.size() + FullRateSlack + stall_budget) begin
+        $display("ERROR: %0d grid transfers took %0d cycles at full rate", grid_list.size(),
+                 last_output - first_grid);
+        errors++;
+      end
     end
     llr_ready  <= 1'b1;
     tdec_ready <= 1'b1;
@@ -406,6 +527,9 @@ module tb_ckd_eq;
     weights_valid = 1'b0;
     llr_ready = 1'b0;
     tdec_ready = 1'b0;
+    ptrs_ref_valid = 1'b0;
+    ptrs_ref = '0;
+    logging = 1'b0;
     grid = '0;
     weights = '0;
     repeat (3) @(posedge clk);
@@ -419,7 +543,7 @@ module tb_ckd_eq;
     forever begin
       parse_job(found);
       if (!found) break;
-      run_job();
+      run_job(jobs);
       jobs++;
     end
     $fclose(out_file);
