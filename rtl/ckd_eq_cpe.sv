@@ -95,27 +95,54 @@ module ckd_eq_cpe
     AngleSelect,
     AngleNorm,
     AngleVector,
-    AngleWait,
-    AngleFinish
+    AngleWait
   } angle_state_e;
 
   angle_state_e angle_state_q;
   logic pending_q;
   symbol_t angle_symbol_q;
   ptrs_port_t angle_port_q;
-  logic angle_last_port;
-  logic angle_port_measured;
+  logic [MaxPtrsPorts-1:0] close_ports;
+  logic [MaxPtrsPorts-1:0] angle_ports;
+  logic close_any;
+  ptrs_port_t close_first;
+  logic angle_more;
+  ptrs_port_t angle_next;
+  logic angle_write;
 
-  assign angle_last_port = (angle_port_q == ptrs_port_t'(MaxPtrsPorts - 1));
-  assign angle_port_measured = job_i.ptrs_port[angle_port_q].enable &&
-      job_i.ptrs_port[angle_port_q].symbols[angle_symbol_q];
+  // the ports measured in a symbol are visited in order, skipping the others
+  always_comb begin
+    for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+      close_ports[port] = job_i.ptrs_port[port].enable &&
+          job_i.ptrs_port[port].symbols[close_symbol_i];
+      angle_ports[port] = job_i.ptrs_port[port].enable &&
+          job_i.ptrs_port[port].symbols[angle_symbol_q];
+    end
+  end
+
+  always_comb begin
+    close_any   = 1'b0;
+    close_first = '0;
+    angle_more  = 1'b0;
+    angle_next  = '0;
+    for (int port = MaxPtrsPorts - 1; port >= 0; port--) begin
+      if (close_ports[port]) begin
+        close_any   = 1'b1;
+        close_first = ptrs_port_t'(port);
+      end
+      if (angle_ports[port] && (ptrs_port_t'(port) > angle_port_q)) begin
+        angle_more = 1'b1;
+        angle_next = ptrs_port_t'(port);
+      end
+    end
+  end
 
   // per-port sums
   logic signed [MaxPtrsPorts-1:0][SumWidth-1:0] sum_re_q;
   logic signed [MaxPtrsPorts-1:0][SumWidth-1:0] sum_im_q;
   logic sums_clear;
 
-  assign sums_clear = (angle_state_q == AngleFinish);
+  assign sums_clear = (close_i && !close_any) || (angle_write && !angle_more);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,7 +236,6 @@ module ckd_eq_cpe
   );
 
   // angle sequence
-  logic angle_write;
   phase16_t angle_value;
 
   assign angle_write = ((angle_state_q == AngleVector) && zero_q) ||
@@ -234,43 +260,26 @@ module ckd_eq_cpe
       case (angle_state_q)
         AngleIdle: begin
           if (close_i) begin
-            angle_state_q  <= AngleSelect;
+            angle_state_q <= close_any ? AngleSelect : AngleIdle;
             angle_symbol_q <= close_symbol_i;
-            angle_port_q   <= '0;
+            angle_port_q <= close_first;
+            pending_q <= close_any;
           end
         end
         AngleSelect: begin
-          if (angle_port_measured) begin
-            angle_state_q <= AngleNorm;
-          end else if (angle_last_port) begin
-            angle_state_q <= AngleFinish;
-          end else begin
-            angle_port_q <= angle_port_q + 1'b1;
-          end
+          angle_state_q <= AngleNorm;
         end
         AngleNorm: begin
           angle_state_q <= AngleVector;
         end
-        AngleVector: begin
-          angle_state_q <= zero_q ? (angle_last_port ? AngleFinish : AngleSelect) : AngleWait;
-          if (zero_q && !angle_last_port) begin
-            angle_port_q <= angle_port_q + 1'b1;
-          end
-        end
-        AngleWait: begin
-          if (cordic_valid) begin
-            angle_state_q <= angle_last_port ? AngleFinish : AngleSelect;
-            if (!angle_last_port) begin
-              angle_port_q <= angle_port_q + 1'b1;
-            end
-          end
-        end
-        AngleFinish: begin
-          angle_state_q <= AngleIdle;
-          pending_q <= 1'b0;
-        end
         default: begin
-          angle_state_q <= AngleIdle;
+          if (angle_write) begin
+            angle_state_q <= angle_more ? AngleSelect : AngleIdle;
+            angle_port_q <= angle_next;
+            pending_q <= angle_more;
+          end else if (angle_state_q == AngleVector) begin
+            angle_state_q <= AngleWait;
+          end
         end
       endcase
     end

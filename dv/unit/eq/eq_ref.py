@@ -571,11 +571,14 @@ def self_check(job, banks, grid, table, theta, data, label):
     symbol keeps only the phase that the interpolation of the true phases leaves."""
     turn = 2 * math.pi / 65536
     errors = []
+    def truth_of(p, t):
+        # a port without a PT-RS RE in the allocation measures nothing, and its CPE is 0
+        return theta(job["ports"][p]["layer"], t) if job["ports"][p]["prbs"] else 0.0
+
     for (t, p), value in table.items():
-        layer = job["ports"][p]["layer"]
-        if abs(wrap(signed(value, 16) * turn - theta(layer, t))) > 0.01:
+        if abs(wrap(signed(value, 16) * turn - truth_of(p, t))) > 0.01:
             errors.append(f"{label}: CPE of port {p} at symbol {t} is {signed(value, 16) * turn:.4f}, "
-                          f"injected {wrap(theta(layer, t)):.4f}")
+                          f"injected {wrap(truth_of(p, t)):.4f}")
     residual_sum = {}
     for g in grid:
         if g["pass_"] != PASS_DATA or residual(job, g["symbol"], g["k"]):
@@ -590,8 +593,7 @@ def self_check(job, banks, grid, table, theta, data, label):
             residual_sum[key] = residual_sum.get(key, 0) + complex(*x) * complex(*s).conjugate()
     for (l, layer), z in residual_sum.items():
         port = job["take_port"][layer]
-        port_layer = job["ports"][port]["layer"]
-        truth = {t: theta(port_layer, t) for t in range(SYMBOLS) if (job["ports"][port]["symbols"] >> t) & 1}
+        truth = {t: truth_of(port, t) for t in range(SYMBOLS) if (job["ports"][port]["symbols"] >> t) & 1}
         ideal = ideal_cpe(job, truth, port, l)
         want = wrap(theta(layer, l) - ideal)
         if abs(wrap(math.atan2(z.imag, z.real) - want)) > 0.02:
@@ -648,6 +650,9 @@ def directed_ptrs_jobs(rng):
                    [0, 0, 2, 3], [0, 0, 1, 2])
     cases.append(("four ports, a known phase per symbol", job,
                   [lambda l, dmrs, i=i: phases[i][l] if l != dmrs else 0.0 for i in range(LAYERS)]))
+    # one PRB with K = 2 and k_ref^RB = 1: every PT-RS symbol has its terminator only
+    job = ptrs_job(rng, [2], 1, 1, 1, [(0, 2, 1, 4, 1)], [0], [0] * LAYERS)
+    cases.append(("PT-RS symbols without a PT-RS RE", job, [linear(0.1)] * LAYERS))
     # two layers without a port beside one with a port
     job = ptrs_job(rng, [3, 10], 3, 7, 7, [(1, 2, 2, 6, 0)], [None, 0, None], [0, 1, 2, 0])
     cases.append(("layers 0 and 2 without a port", job, [linear(0.2), linear(0.15), linear(-0.1), None]))
@@ -729,6 +734,8 @@ def generate(args):
     random_jobs = args.ptrs
     for index in range(random_jobs):
         job = random_ptrs_job(prng)
+        while not any(port["enable"] and port["symbols"] and port["prbs"] for port in job["ports"]):
+            job = random_ptrs_job(prng)
         if index == 0:
             # a PT-RS symbol without a PT-RS RE, and a port whose REs are all zero
             job["ports"][0]["rb_offset"] = job["prb_count"]

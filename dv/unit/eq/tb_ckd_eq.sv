@@ -10,7 +10,7 @@ module tb_ckd_eq;
   localparam int unsigned StallLimit = 20000;
   localparam int unsigned FullRateSlack = 20;
   localparam int unsigned InterpolationStall = 7;
-  localparam int unsigned MeasureStall = 15;
+  localparam int unsigned MeasureStall = 13;
   localparam int unsigned PortStall = 11;
 
   logic clk;
@@ -351,6 +351,7 @@ module tb_ckd_eq;
     int ptrs_symbols;
     int measured_ports;
     int stall_budget;
+    int ptrs_stall;
     int out_count;
     int cycles;
     int stall;
@@ -360,6 +361,7 @@ module tb_ckd_eq;
     weight_index = 0;
     grid_index = 0;
     ref_index = 0;
+    ptrs_stall = 0;
     logging = (field[9] == 0) && (field[20] == 0);
     out_count = 0;
     cycles = 0;
@@ -385,6 +387,8 @@ module tb_ckd_eq;
         ref_index++;
         stall = 0;
       end
+      // held by the PT-RS conditions alone: the bank is complete and the pipeline moves
+      if (grid_valid && !grid_ready && dut.input_open) ptrs_stall++;
       if (job.dfts ? llr_valid : tdec_valid) begin
         $display("ERROR: valid on the port the job does not use");
         errors++;
@@ -465,8 +469,8 @@ module tb_ckd_eq;
       return;
     end
     // One RE position per cycle once the weights are in. A PT-RS job may hold
-    // the first RE of each data symbol for its CPE, and the RE after each PT-RS
-    // symbol for that symbol's angles.
+    // the first RE of each data symbol for its CPE, and the transfer after each
+    // PT-RS symbol for that symbol's angles, and no longer.
     data_symbols = 0;
     ptrs_symbols = 0;
     measured_ports = 0;
@@ -482,11 +486,17 @@ module tb_ckd_eq;
     end
     stall_budget = job.ptrs ? InterpolationStall * data_symbols + MeasureStall * ptrs_symbols +
         PortStall * measured_ports : 0;
+    $display("job %0d: %0d cycles", number, cycles);
     if (field[10] == 100 && field[11] == 100 && field[12] == 100) begin
-      $display("job %0d: %0d grid transfers in %0d cycles at full rate, %0d data symbols, %0d PT-RS symbols, %0d port angles",
+      $display("job %0d: %0d grid transfers in %0d cycles at full rate, %0d data symbols, %0d PT-RS symbols, %0d port angles, %0d cycles held for PT-RS (budget %0d)",
                number, grid_list.size(), last_output - first_grid, data_symbols, ptrs_symbols,
-               measured_ports);
-      if (last_output - first_grid > grid_list.size() + FullRateSlack + stall_budget) begin
+               measured_ports, ptrs_stall, stall_budget);
+      if (ptrs_stall > stall_budget) begin
+        $display("ERROR: %0d cycles held for PT-RS against a budget of %0d", ptrs_stall,
+                 stall_budget);
+        errors++;
+      end
+      if (!job.ptrs && (last_output - first_grid > grid_list.size() + FullRateSlack)) begin
         $display("ERROR: %0d grid transfers took %0d cycles at full rate", grid_list.size(),
                  last_output - first_grid);
         errors++;
