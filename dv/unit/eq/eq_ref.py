@@ -421,6 +421,11 @@ def expected(job, banks, grid):
             sums = {}
             continue
         k = g["k"]
+        if job["ptrs"] and g["first"]:
+            for layer in range(LAYERS):
+                take = (job["take"] >> layer) & 1 and (job["layer_enable"] >> layer) & 1
+                value = interpolated_cpe(job, table, job["take_port"][layer], l) if take else 0
+                angles.append(["I", l, layer, value])
         drop = residual(job, l, k)
         if drop and not (g["last"] or g["last_of_job"]):
             continue
@@ -774,8 +779,9 @@ def check(args):
     with open(args.got) as f:
         got = [line.split() for line in f if line.strip()]
     errors = 0
-    # equalized outputs and CPE table writes are each in order, but not against each other
-    for kind, name in (("O", "outputs"), ("C", "CPE values")):
+    # equalized outputs, CPE table writes and interpolated CPE values are each in
+    # order, but not against each other
+    for kind, name in (("O", "outputs"), ("C", "CPE values"), ("I", "interpolated CPE values")):
         want = [line for line in expect if line[0] == kind]
         have = [line for line in got if line[0] == kind]
         for index, (e, g) in enumerate(zip(want, have)):

@@ -335,11 +335,15 @@ module tb_ckd_eq;
   endfunction
 
   // drive one job; every stream has random valid or ready
-  // CPE table writes, in order
+  // CPE table writes and the interpolated CPE of each layer, in order
   always @(posedge clk) begin
     if (rst_n && !flush && logging && dut.u_cpe.angle_write) begin
       $fwrite(out_file, "C %h %h %h\n", dut.u_cpe.angle_symbol_q, dut.u_cpe.angle_port_q,
               dut.u_cpe.angle_value);
+    end
+    if (rst_n && !flush && logging && dut.u_cpe.product_valid_q) begin
+      $fwrite(out_file, "I %h %h %h\n", dut.u_cpe.interp_symbol_q, dut.u_cpe.product_layer_q,
+              dut.u_cpe.product_base_q + dut.u_cpe.rounded);
     end
   end
 
