@@ -745,7 +745,7 @@ module ckd_eq
     end
     skid_in.symbol = tag_q[Depth].symbol;
     skid_in.data = tag_q[Depth].data;
-    skid_in.layer_data = tag_q[Depth].data ? tag_q[Depth].layer_data : '0;
+    skid_in.layer_data = tag_q[Depth].layer_data;
     skid_in.last_of_symbol = tag_q[Depth].last;
     skid_in.last_of_job = tag_q[Depth].last_of_job;
     skid_in.release_bank = tag_q[Depth].release_bank;

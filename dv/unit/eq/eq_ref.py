@@ -443,7 +443,7 @@ def expected(job, banks, grid):
                 x[layer], sinr[layer] = equalize(job, banks, g, layer, k, cpe)
         line = ["O", l, int(not drop), g["last"], g["last_of_job"]]
         line += [v & MASK16 for xy in x for v in xy] + sinr
-        line += [g["layer_data"] if not drop else 0]
+        line += [g["layer_data"]]
         if g["last_of_job"]:
             line += header["slope"]
             for key in ("rsrp", "cfo", "sinr"):
@@ -658,6 +658,10 @@ def directed_ptrs_jobs(rng):
     # one PRB with K = 2 and k_ref^RB = 1: every PT-RS symbol has its terminator only
     job = ptrs_job(rng, [2], 1, 1, 1, [(0, 2, 1, 4, 1)], [0], [0] * LAYERS)
     cases.append(("PT-RS symbols without a PT-RS RE", job, [linear(0.1)] * LAYERS))
+    # DMRS at 3 and L = 4 from symbol 0, so reference points 3 symbols apart, with nearly half a
+    # turn between them
+    job = ptrs_job(rng, [3], 2, 1, 1, [(0, 2, 4, 9, 0)], [0], [0] * LAYERS)
+    cases.append(("dmrs 3, L = 4, drift 0.75", job, [linear(0.75)] * LAYERS))
     # two layers without a port beside one with a port
     job = ptrs_job(rng, [3, 10], 3, 7, 7, [(1, 2, 2, 6, 0)], [None, 0, None], [0, 1, 2, 0])
     cases.append(("layers 0 and 2 without a port", job, [linear(0.2), linear(0.15), linear(-0.1), None]))
@@ -739,7 +743,7 @@ def generate(args):
     random_jobs = args.ptrs
     for index in range(random_jobs):
         job = random_ptrs_job(prng)
-        while not any(port["enable"] and port["symbols"] and port["prbs"] for port in job["ports"]):
+        while not any(port["enable"] and port["symbols"] and port["prbs"] > 1 for port in job["ports"]):
             job = random_ptrs_job(prng)
         if index == 0:
             # a PT-RS symbol without a PT-RS RE, and a port whose REs are all zero
@@ -754,9 +758,10 @@ def generate(args):
         out, angles, table, _ = expected(job, banks, grid)
         abort_grid = 0
         if index == 2:
-            # flushed in the middle of its first PT-RS symbol
-            first = [i for i, g in enumerate(grid) if g["pass_"] == PASS_PTRS]
-            abort_grid = first[len(first) // 2] if len(first) > 1 else first[0]
+            # flushed in the middle of a PT-RS symbol once its first REs are summed
+            inside = [i for i in range(1, len(grid)) if grid[i]["pass_"] == PASS_PTRS
+                      and grid[i - 1]["pass_"] == PASS_PTRS and not grid[i - 1]["last"]]
+            abort_grid = inside[len(inside) // 2]
         full = index == random_jobs - 1
         rates = [100] * 4 if full else [prng.randint(30, 100) for _ in range(4)]
         write_job(stim, job, transfers, grid, refs, len(out), 0, rates, 0, abort_grid)

@@ -11,6 +11,7 @@ module tb_ckd_eq;
   localparam int unsigned FullRateSlack = 20;
   localparam int unsigned InterpolationStall = 7;
   localparam int unsigned MeasureStall = 13;
+  localparam int unsigned FlushDelay = 16;
   localparam int unsigned PortStall = 11;
 
   logic clk;
@@ -356,6 +357,7 @@ module tb_ckd_eq;
     int measured_ports;
     int stall_budget;
     int ptrs_stall;
+    int flush_wait;
     int out_count;
     int cycles;
     int stall;
@@ -366,6 +368,7 @@ module tb_ckd_eq;
     grid_index = 0;
     ref_index = 0;
     ptrs_stall = 0;
+    flush_wait = 0;
     logging = (field[9] == 0) && (field[20] == 0);
     out_count = 0;
     cycles = 0;
@@ -403,9 +406,17 @@ module tb_ckd_eq;
         last_output = cycles;
         stall = 0;
       end
-      if ((field[9] != 0 && cycles == field[9]) || (field[20] != 0 && grid_index == field[20])) begin
+      if (field[9] != 0 && cycles == field[9]) begin
         aborted = 1;
         break;
+      end
+      // a flush by grid count waits until the REs taken so far have been summed
+      if (field[20] != 0 && grid_index >= field[20] && !(grid_valid && !grid_ready)) begin
+        flush_wait++;
+        if (flush_wait > FlushDelay) begin
+          aborted = 1;
+          break;
+        end
       end
       if (stall > StallLimit) begin
         $display("FAIL: no progress, weights %0d/%0d grid %0d/%0d references %0d/%0d outputs %0d/%0d",
@@ -426,7 +437,8 @@ module tb_ckd_eq;
       end
       if (!(grid_valid && !grid_ready)) begin
         grid_valid <= 1'b0;
-        if (grid_index < grid_list.size() && ($urandom_range(99) < field[11])) begin
+        if (grid_index < grid_list.size() && !(field[20] != 0 && grid_index >= field[20]) &&
+            ($urandom_range(99) < field[11])) begin
           grid_valid <= 1'b1;
           grid <= grid_list[grid_index];
         end
