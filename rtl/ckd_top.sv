@@ -84,6 +84,9 @@ module ckd_top
   seq_fill_t seq_fill;
   logic seq_fill_valid;
   logic seq_fill_ready;
+  ptrs_ref_t ptrs_ref;
+  logic ptrs_ref_valid;
+  logic ptrs_ref_ready;
 
   pilot_t pilot;
   logic pilot_valid;
@@ -264,6 +267,9 @@ module ckd_top
       .pilot_valid_o    (pilot_valid),
       .pilot_ready_i    (pilot_ready),
       .pilot_o          (pilot),
+      .ptrs_ref_valid_o (ptrs_ref_valid),
+      .ptrs_ref_ready_i (ptrs_ref_ready),
+      .ptrs_ref_o       (ptrs_ref),
       .idle_o           (unit_idle[UnitDmrs])
   );
 
@@ -395,6 +401,9 @@ module ckd_top
       .weights_ready_o(weights_ready),
       .weights_i      (weights),
       .bank_busy_o    (bank_busy),
+      .ptrs_ref_valid_i(ptrs_ref_valid),
+      .ptrs_ref_ready_o(ptrs_ref_ready),
+      .ptrs_ref_i      (ptrs_ref),
       .llr_valid_o    (eq_llr_valid),
       .llr_ready_i    (eq_llr_ready),
       .llr_o          (eq_llr),
@@ -466,6 +475,7 @@ module ckd_top
   `CKD_ASSERT_CLOCKED(cov_rsp_valid, UnitWgt)
   `CKD_ASSERT_CLOCKED(weights_valid, UnitEq)
   `CKD_ASSERT_CLOCKED(grid_data_valid, UnitEq)
+  `CKD_ASSERT_CLOCKED(ptrs_ref_valid, UnitEq)
   `CKD_ASSERT_CLOCKED(eq_llr_valid, UnitLlr)
   `CKD_ASSERT_CLOCKED(eq_tdec_valid, UnitTdec)
   `CKD_ASSERT_CLOCKED(tdec_llr_valid, UnitLlr)

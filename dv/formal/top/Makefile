@@ -23,7 +23,7 @@ PROOFS ?= inv est gate completion
 # assertions of fv_gate_check.sv that formal-inv leaves open, one sby task each; the other
 # fifteen (gather desc_req record pilot_cmd seq_fill chan_req chan_rsp cov_req cov_rsp weights
 # grid_data eq_llr eq_tdec tdec_llr llr) can be named here too
-GATE_ASSERTIONS ?= grid_est pilot slope ls resid resid_est chan
+GATE_ASSERTIONS ?= grid_est pilot slope ls resid resid_est chan ptrs_ref
 GATE_JOBS ?= 2
 
 .PHONY: formal formal-gate formal-completion formal-light formal-light-placed formal-phase formal-undefined formal-inv formal-est sim clean

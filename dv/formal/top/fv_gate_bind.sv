@@ -20,6 +20,7 @@ bind ckd_top fv_gate_check u_fv_gate_check (
     .cov_rsp_valid_i  (cov_rsp_valid),
     .weights_valid_i  (weights_valid),
     .grid_data_valid_i(grid_data_valid),
+    .ptrs_ref_valid_i (ptrs_ref_valid),
     .eq_llr_valid_i   (eq_llr_valid),
     .eq_tdec_valid_i  (eq_tdec_valid),
     .tdec_llr_valid_i (tdec_llr_valid),

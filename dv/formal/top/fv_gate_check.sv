@@ -23,6 +23,7 @@ module fv_gate_check
     input logic                cov_rsp_valid_i,
     input logic                weights_valid_i,
     input logic                grid_data_valid_i,
+    input logic                ptrs_ref_valid_i,
     input logic                eq_llr_valid_i,
     input logic                eq_tdec_valid_i,
     input logic                tdec_llr_valid_i,
@@ -49,6 +50,7 @@ module fv_gate_check
       cov_rsp_clocked : assert (!cov_rsp_valid_i || clk_en_i[UnitWgt]);
       weights_clocked : assert (!weights_valid_i || clk_en_i[UnitEq]);
       grid_data_clocked : assert (!grid_data_valid_i || clk_en_i[UnitEq]);
+      ptrs_ref_clocked : assert (!ptrs_ref_valid_i || clk_en_i[UnitEq]);
       eq_llr_clocked : assert (!eq_llr_valid_i || clk_en_i[UnitLlr]);
       eq_tdec_clocked : assert (!eq_tdec_valid_i || clk_en_i[UnitTdec]);
       tdec_llr_clocked : assert (!tdec_llr_valid_i || clk_en_i[UnitLlr]);

@@ -46,7 +46,7 @@ bind ckd_top fv_dmrs_lemma #(
     .rst_ni           (rst_n),
     .pilot_cmd_valid_i(pilot_cmd_valid),
     .seq_fill_valid_i (seq_fill_valid),
-    .pilot_valid_i    (pilot_valid),
+    .pilot_valid_i    (pilot_valid || ptrs_ref_valid),
     .idle_i           (unit_idle[UnitDmrs])
 );
 bind ckd_top fv_gather_lemma #(

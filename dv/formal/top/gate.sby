@@ -17,6 +17,7 @@ cov_req_clocked unbounded
 cov_rsp_clocked unbounded
 weights_clocked unbounded
 grid_data_clocked unbounded
+ptrs_ref_clocked unbounded
 eq_llr_clocked unbounded
 eq_tdec_clocked unbounded
 tdec_llr_clocked unbounded
@@ -56,6 +57,7 @@ cov_req_clocked: delete t:$check n:*_clocked %i n:*.cov_req_clocked %d
 cov_rsp_clocked: delete t:$check n:*_clocked %i n:*.cov_rsp_clocked %d
 weights_clocked: delete t:$check n:*_clocked %i n:*.weights_clocked %d
 grid_data_clocked: delete t:$check n:*_clocked %i n:*.grid_data_clocked %d
+ptrs_ref_clocked: delete t:$check n:*_clocked %i n:*.ptrs_ref_clocked %d
 eq_llr_clocked: delete t:$check n:*_clocked %i n:*.eq_llr_clocked %d
 eq_tdec_clocked: delete t:$check n:*_clocked %i n:*.eq_tdec_clocked %d
 tdec_llr_clocked: delete t:$check n:*_clocked %i n:*.tdec_llr_clocked %d
