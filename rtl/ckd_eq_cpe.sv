@@ -302,44 +302,44 @@ module ckd_eq_cpe
 
   // Interpolation, one layer per cycle through four stages: reference points,
   // table read and fraction, the one multiply, the sum.
-  logic interp_active_q;
+  logic interpolation_active_q;
   logic point_valid_q;
   logic step_valid_q;
   logic product_valid_q;
-  logic [LayerWidth-1:0] interp_layer_q;
-  symbol_t interp_symbol_q;
-  logic interp_set_q;
+  logic [LayerWidth-1:0] interpolation_layer_q;
+  symbol_t interpolation_symbol_q;
+  logic interpolation_set_q;
   logic ready_q;
-  logic interp_start;
-  logic interp_busy;
+  logic interpolation_start;
+  logic interpolation_busy;
   logic issue;
   logic [LayerWidth-1:0] issue_layer;
   symbol_t issue_symbol;
 
   // a symbol is interpolated once, from its request until its last layer is written
-  assign interp_busy = interp_active_q || point_valid_q || step_valid_q || product_valid_q;
-  assign interp_start = request_i && !ready_q && !interp_busy && !pending_q && !flush_i;
-  assign issue = interp_start || interp_active_q;
-  assign issue_layer = interp_start ? '0 : interp_layer_q;
-  assign issue_symbol = interp_start ? request_symbol_i : interp_symbol_q;
+  assign interpolation_busy = interpolation_active_q || point_valid_q || step_valid_q || product_valid_q;
+  assign interpolation_start = request_i && !ready_q && !interpolation_busy && !pending_q && !flush_i;
+  assign issue = interpolation_start || interpolation_active_q;
+  assign issue_layer = interpolation_start ? '0 : interpolation_layer_q;
+  assign issue_symbol = interpolation_start ? request_symbol_i : interpolation_symbol_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      interp_active_q <= 1'b0;
-      interp_layer_q  <= '0;
+      interpolation_active_q <= 1'b0;
+      interpolation_layer_q  <= '0;
     end else if (flush_i) begin
-      interp_active_q <= 1'b0;
-      interp_layer_q  <= '0;
+      interpolation_active_q <= 1'b0;
+      interpolation_layer_q  <= '0;
     end else if (issue) begin
-      interp_active_q <= (issue_layer != LayerWidth'(MaxLayers - 1));
-      interp_layer_q  <= issue_layer + 1'b1;
+      interpolation_active_q <= (issue_layer != LayerWidth'(MaxLayers - 1));
+      interpolation_layer_q  <= issue_layer + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (interp_start) begin
-      interp_symbol_q <= request_symbol_i;
-      interp_set_q <= request_set_i;
+    if (interpolation_start) begin
+      interpolation_symbol_q <= request_symbol_i;
+      interpolation_set_q <= request_set_i;
     end
   end
 
@@ -488,10 +488,10 @@ module ckd_eq_cpe
   // per-layer cpe of the two symbols that can be in flight
   phase16_t rounded;
   phase16_t [1:0][MaxLayers-1:0] cpe_q;
-  logic interp_done;
+  logic interpolation_done;
 
   assign rounded = phase16_t'((product_q + ProductWidth'(1 << 14)) >>> 15);
-  assign interp_done = product_valid_q && (product_layer_q == LayerWidth'(MaxLayers - 1));
+  assign interpolation_done = product_valid_q && (product_layer_q == LayerWidth'(MaxLayers - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -499,7 +499,7 @@ module ckd_eq_cpe
     end else if (flush_i || clear_i) begin
       cpe_q <= '0;
     end else if (product_valid_q) begin
-      cpe_q[interp_set_q][product_layer_q] <= product_base_q + rounded;
+      cpe_q[interpolation_set_q][product_layer_q] <= product_base_q + rounded;
     end
   end
 
@@ -510,7 +510,7 @@ module ckd_eq_cpe
       ready_q <= 1'b0;
     end else if (taken_i) begin
       ready_q <= 1'b0;
-    end else if (interp_done) begin
+    end else if (interpolation_done) begin
       ready_q <= 1'b1;
     end
   end
@@ -518,7 +518,7 @@ module ckd_eq_cpe
   assign ready_o = ready_q;
   assign cpe_o = cpe_q;
   assign idle_o = !pending_q && !term_valid_q && (angle_state_q == AngleIdle) && !issue &&
-      !interp_busy;
+      !interpolation_busy;
 
 `ifndef SYNTHESIS
   close_after_terminator :
@@ -537,7 +537,7 @@ module ckd_eq_cpe
 
   interpolation_after_angles :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    interp_start |-> (angle_state_q == AngleIdle) && !term_valid_q)
+    interpolation_start |-> (angle_state_q == AngleIdle) && !term_valid_q)
   else $error("ckd_eq_cpe: interpolation started while a PT-RS symbol is measured");
 
   cordic_free :

@@ -343,7 +343,7 @@ module tb_ckd_eq;
               dut.u_cpe.angle_value);
     end
     if (rst_n && !flush && logging && dut.u_cpe.product_valid_q) begin
-      $fwrite(out_file, "I %h %h %h\n", dut.u_cpe.interp_symbol_q, dut.u_cpe.product_layer_q,
+      $fwrite(out_file, "I %h %h %h\n", dut.u_cpe.interpolation_symbol_q, dut.u_cpe.product_layer_q,
               dut.u_cpe.product_base_q + dut.u_cpe.rounded);
     end
   end
