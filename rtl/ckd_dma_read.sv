@@ -6,7 +6,8 @@ module ckd_dma_read
     localparam int unsigned IdWidth = Cfg.IdWidth,
     localparam int unsigned AntennaWidth = $clog2(MaxAntennas),
     localparam int unsigned LenWidth = 8,
-    localparam int unsigned ReadCountWidth = $clog2(Cfg.MaxReads + 1)
+    localparam int unsigned ReadCountWidth = $clog2(Cfg.MaxReads + 1),
+    localparam int unsigned PtrsTagWidth = 6
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,6 +41,14 @@ module ckd_dma_read
     input  logic [ LenWidth-1:0] seq_burst_len_i,
     output logic                 seq_beat_valid_o,
 
+    // pt-rs single-beat reads; beats share beat_data_o
+    input  logic                    ptrs_req_valid_i,
+    output logic                    ptrs_req_ready_o,
+    input  logic [   AddrWidth-1:0] ptrs_req_addr_i,
+    input  logic [PtrsTagWidth-1:0] ptrs_req_tag_i,
+    output logic                    ptrs_beat_valid_o,
+    output logic [PtrsTagWidth-1:0] ptrs_beat_tag_o,
+
     // axi read channels
     output logic                 ar_valid_o,
     input  logic                 ar_ready_i,
@@ -60,6 +69,8 @@ module ckd_dma_read
 );
 
   localparam logic [LenWidth-1:0] DescLen = LenWidth'(DescBeats - 1);
+  // An eighth of the read limit is kept from the pt-rs reads, so grid bursts always find a slot.
+  localparam int unsigned PtrsReads = Cfg.MaxReads - (Cfg.MaxReads + 7) / 8;
 
   // address channel
   logic ar_valid_q;
@@ -72,6 +83,8 @@ module ckd_dma_read
   logic grid_take;
   logic seq_take;
   logic seq_turn_q;
+  logic ptrs_take;
+  logic ptrs_gap_q;
 
   // outstanding bursts
   logic desc_outstanding_q;
@@ -82,6 +95,12 @@ module ckd_dma_read
   logic [ReadCountWidth-1:0] grid_outstanding;
   logic [ReadCountWidth-1:0] seq_outstanding_q;
   logic seq_pop;
+  logic ptrs_push_ready;
+  logic ptrs_head_valid;
+  logic [PtrsTagWidth-1:0] ptrs_head_tag;
+  logic ptrs_pop;
+  logic [ReadCountWidth-1:0] ptrs_outstanding;
+  logic [$clog2(PtrsReads+1)-1:0] ptrs_count;
 
   // response stage
   logic r_valid_q;
@@ -92,11 +111,14 @@ module ckd_dma_read
   logic ar_pending_desc;
   logic ar_pending_grid;
   logic ar_pending_seq;
+  logic ar_pending_ptrs;
   logic r_is_desc;
   logic r_is_grid;
   logic r_is_seq;
+  logic r_is_ptrs;
   logic read_error_q;
   logic unexpected_q;
+  logic ptrs_error_q;
 
   assign ar_free = !ar_valid_q || ar_ready_i;
 
@@ -111,6 +133,18 @@ module ckd_dma_read
   assign burst_ready_o = ar_free && !abort_i && read_room && !desc_take && grid_push_ready &&
       !seq_take;
   assign grid_take = burst_valid_i && burst_ready_o;
+  // pt-rs reads take the cycles the other clients leave, at most every other cycle
+  assign ptrs_req_ready_o = ar_free && !abort_i && read_room && ptrs_push_ready && !ptrs_gap_q &&
+      !desc_take && !grid_take && !seq_take;
+  assign ptrs_take = ptrs_req_valid_i && ptrs_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptrs_gap_q <= 1'b0;
+    end else begin
+      ptrs_gap_q <= ptrs_take;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,6 +177,11 @@ module ckd_dma_read
       ar_id_q <= IdWidth'(ReadIdSeq);
       ar_addr_q <= seq_burst_addr_i;
       ar_len_q <= seq_burst_len_i;
+    end else if (ptrs_take) begin
+      ar_valid_q <= 1'b1;
+      ar_id_q <= IdWidth'(ReadIdPtrs);
+      ar_addr_q <= ptrs_req_addr_i;
+      ar_len_q <= '0;
     end else if (ar_ready_i) begin
       ar_valid_q <= 1'b0;
     end
@@ -170,6 +209,25 @@ module ckd_dma_read
       .count_o    (grid_outstanding)
   );
 
+  // pt-rs reads in issue order, each with its word, antenna and last-antenna tag
+  ckd_fifo #(
+      .T(logic [PtrsTagWidth-1:0]),
+      .Depth(PtrsReads)
+  ) u_ptrs_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ptrs_take),
+      .in_ready_o (ptrs_push_ready),
+      .in_i       (ptrs_req_tag_i),
+      .out_valid_o(ptrs_head_valid),
+      .out_ready_i(ptrs_pop),
+      .out_o      (ptrs_head_tag),
+      .count_o    (ptrs_count)
+  );
+
+  assign ptrs_outstanding = ReadCountWidth'(ptrs_count);
+
   // sequence bursts need no tag, only their count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,7 +237,8 @@ module ckd_dma_read
     end
   end
 
-  assign outstanding_o = grid_outstanding + seq_outstanding_q + ReadCountWidth'(desc_outstanding_q);
+  assign outstanding_o = grid_outstanding + seq_outstanding_q + ptrs_outstanding +
+      ReadCountWidth'(desc_outstanding_q);
 
   // response stage
   assign r_ready_o = 1'b1;
@@ -205,6 +264,7 @@ module ckd_dma_read
   assign ar_pending_desc = ar_valid_q && (ar_id_q == IdWidth'(ReadIdDesc));
   assign ar_pending_grid = ar_valid_q && (ar_id_q == IdWidth'(ReadIdGrid));
   assign ar_pending_seq = ar_valid_q && (ar_id_q == IdWidth'(ReadIdSeq));
+  assign ar_pending_ptrs = ar_valid_q && (ar_id_q == IdWidth'(ReadIdPtrs));
   assign r_is_desc = r_valid_q && (r_id_q == IdWidth'(ReadIdDesc)) && desc_outstanding_q &&
       !ar_pending_desc;
   assign r_is_grid = r_valid_q && (r_id_q == IdWidth'(ReadIdGrid)) && grid_head_valid &&
@@ -213,6 +273,9 @@ module ckd_dma_read
   assign r_is_seq = r_valid_q && (r_id_q == IdWidth'(ReadIdSeq)) && (seq_outstanding_q != '0) &&
       !(ar_pending_seq && (seq_outstanding_q == ReadCountWidth'(1'b1)));
   assign seq_pop = r_is_seq && r_last_q;
+  assign r_is_ptrs = r_valid_q && (r_id_q == IdWidth'(ReadIdPtrs)) && ptrs_head_valid &&
+      !(ar_pending_ptrs && (ptrs_outstanding == ReadCountWidth'(1'b1)));
+  assign ptrs_pop = r_is_ptrs && r_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,6 +292,8 @@ module ckd_dma_read
   assign beat_antenna_o = grid_head_antenna;
   assign beat_data_o = r_data_q;
   assign seq_beat_valid_o = r_is_seq && !abort_i;
+  assign ptrs_beat_valid_o = r_is_ptrs && !abort_i;
+  assign ptrs_beat_tag_o = ptrs_head_tag;
 
   // descriptor beats straight from the response register
   assign desc_beat_valid_o = r_is_desc;
@@ -239,13 +304,16 @@ module ckd_dma_read
     if (!rst_ni) begin
       read_error_q <= 1'b0;
       unexpected_q <= 1'b0;
+      ptrs_error_q <= 1'b0;
     end else begin
       read_error_q <= (r_is_grid || r_is_seq) && (r_resp_q != RespOkay);
-      unexpected_q <= r_valid_q && !r_is_desc && !r_is_grid && !r_is_seq;
+      unexpected_q <= r_valid_q && !r_is_desc && !r_is_grid && !r_is_seq && !r_is_ptrs;
+      ptrs_error_q <= r_is_ptrs && (r_resp_q != RespOkay);
     end
   end
 
-  assign read_error_o = read_error_q;
+  // a pt-rs read error is a grid read error
+  assign read_error_o = read_error_q || ptrs_error_q;
   assign unexpected_o = unexpected_q;
   assign idle_o = !ar_valid_q && (outstanding_o == '0) && !r_valid_q;
 
@@ -277,7 +345,7 @@ module ckd_dma_read
   every_burst_one_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(outstanding_o) == 32'(accepted_q[ReadIdDesc]) + 32'(accepted_q[ReadIdGrid]) +
-        32'(accepted_q[ReadIdSeq]) + (ar_valid_o ? 32'd1 : 32'd0))
+        32'(accepted_q[ReadIdSeq]) + 32'(accepted_q[ReadIdPtrs]) + (ar_valid_o ? 32'd1 : 32'd0))
   else $error("ckd_dma_read: burst count lost or duplicated a response");
 
   stray_flagged :
@@ -287,7 +355,7 @@ module ckd_dma_read
   ar_client_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_valid_o |-> (ar_id_o == IdWidth'(ReadIdDesc)) || (ar_id_o == IdWidth'(ReadIdGrid)) ||
-        (ar_id_o == IdWidth'(ReadIdSeq)))
+        (ar_id_o == IdWidth'(ReadIdSeq)) || (ar_id_o == IdWidth'(ReadIdPtrs)))
   else $error("ckd_dma_read: burst issued on an id no client owns");
 
   descriptor_one_at_a_time :
@@ -318,8 +386,24 @@ module ckd_dma_read
         seq_beat_valid_o)
   else $error("ckd_dma_read: sequence beat lost");
 
+  ptrs_beat_delivered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_q && (r_id_q == IdWidth'(ReadIdPtrs)) && !shadow_stray && !abort_i |->
+        ptrs_beat_valid_o)
+  else $error("ckd_dma_read: pt-rs beat lost");
+
+  ptrs_single_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_is_ptrs |-> r_last_q)
+  else $error("ckd_dma_read: pt-rs read answered with more than one beat");
+
+  ptrs_reads_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ptrs_outstanding <= ReadCountWidth'(PtrsReads))
+  else $error("ckd_dma_read: pt-rs reads past their share of the limit");
+
   beats_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(beat_valid_o && seq_beat_valid_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(beat_valid_o) + 32'(seq_beat_valid_o) + 32'(ptrs_beat_valid_o) <= 32'd1)
   else $error("ckd_dma_read: grid and sequence beats in one cycle");
 
   // an error response on grid or sequence data is reported once, one cycle later
@@ -330,7 +414,8 @@ module ckd_dma_read
       data_error_q <= 1'b0;
     end else begin
       data_error_q <= r_valid_q && !shadow_stray && (r_resp_q != RespOkay) &&
-          ((r_id_q == IdWidth'(ReadIdGrid)) || (r_id_q == IdWidth'(ReadIdSeq)));
+          ((r_id_q == IdWidth'(ReadIdGrid)) || (r_id_q == IdWidth'(ReadIdSeq)) ||
+           (r_id_q == IdWidth'(ReadIdPtrs)));
     end
   end
 
@@ -390,9 +475,17 @@ module ckd_dma_read
   ))
   else $error("ckd_dma_read: sequence burst changed while stalled");
 
+  ptrs_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    ptrs_req_valid_i && !ptrs_req_ready_o |=> ptrs_req_valid_i &&
+        $stable(
+      {ptrs_req_addr_i, ptrs_req_tag_i}
+  ))
+  else $error("ckd_dma_read: pt-rs request changed while stalled");
+
   one_burst_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(desc_take) + 32'(grid_take) + 32'(seq_take) <= 32'd1)
+    32'(desc_take) + 32'(grid_take) + 32'(seq_take) + 32'(ptrs_take) <= 32'd1)
   else $error("ckd_dma_read: two bursts taken in one cycle");
 `endif
 

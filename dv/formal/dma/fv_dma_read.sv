@@ -18,6 +18,10 @@ module fv_dma_read
     input logic [47:0] seq_burst_addr_i,
     input logic [ 3:0] seq_burst_len_i,
 
+    input logic        ptrs_req_valid_i,
+    input logic [47:0] ptrs_req_addr_i,
+    input logic [ 5:0] ptrs_req_tag_i,
+
     input logic       ar_ready_i,
     input logic       r_valid_i,
     input logic [1:0] r_id_i,
@@ -42,6 +46,9 @@ module fv_dma_read
   logic burst_ready;
   logic seq_burst_ready;
   logic seq_beat_valid;
+  logic ptrs_req_ready;
+  logic ptrs_beat_valid;
+  logic [5:0] ptrs_beat_tag;
   logic desc_req_ready;
   logic desc_beat_valid;
   desc_beat_t desc_beat;
@@ -83,6 +90,12 @@ module fv_dma_read
       .seq_burst_addr_i (seq_burst_addr_i),
       .seq_burst_len_i  ({4'b0, seq_burst_len_i}),
       .seq_beat_valid_o (seq_beat_valid),
+      .ptrs_req_valid_i (ptrs_req_valid_i),
+      .ptrs_req_ready_o (ptrs_req_ready),
+      .ptrs_req_addr_i  (ptrs_req_addr_i),
+      .ptrs_req_tag_i   (ptrs_req_tag_i),
+      .ptrs_beat_valid_o(ptrs_beat_valid),
+      .ptrs_beat_tag_o  (ptrs_beat_tag),
       .ar_valid_o       (ar_valid),
       .ar_ready_i       (ar_ready_i),
       .ar_id_o          (ar_id),
@@ -119,6 +132,13 @@ module fv_dma_read
     seq_held_q <= {seq_burst_addr_i, seq_burst_len_i};
   end
 
+  logic ptrs_wait_q;
+  logic [53:0] ptrs_held_q;
+  always_ff @(posedge clk_i) begin
+    ptrs_wait_q <= rst_ni && ptrs_req_valid_i && !ptrs_req_ready && !abort_i;
+    ptrs_held_q <= {ptrs_req_addr_i, ptrs_req_tag_i};
+  end
+
   logic desc_wait_q;
   desc_req_t desc_held_q;
   always_ff @(posedge clk_i) begin
@@ -152,7 +172,7 @@ module fv_dma_read
     end else begin
       r_resp_q <= r_resp_i;
       data_error_q <= r_valid_q && !stray && (r_resp_q != RespOkay) &&
-          ((r_id_q == 2'(ReadIdGrid)) || (r_id_q == 2'(ReadIdSeq)));
+          ((r_id_q == 2'(ReadIdGrid)) || (r_id_q == 2'(ReadIdSeq)) || (r_id_q == 2'(ReadIdPtrs)));
       r_valid_q <= r_valid_i;
       r_id_q <= r_id_i;
       r_last_q <= r_last_i;
@@ -179,6 +199,10 @@ module fv_dma_read
     if (desc_wait_q) begin
       desc_request_held : assume (desc_req_valid_i && (desc_req_i == desc_held_q));
     end
+    if (ptrs_wait_q) begin
+      ptrs_request_held :
+      assume (ptrs_req_valid_i && ({ptrs_req_addr_i, ptrs_req_tag_i} == ptrs_held_q));
+    end
     if (seq_wait_q) begin
       seq_request_held :
       assume (seq_burst_valid_i && ({seq_burst_addr_i, seq_burst_len_i} == seq_held_q));
@@ -190,14 +214,18 @@ module fv_dma_read
     grid_burst_in_4k :
     assume (13'(burst_addr_i[11:0]) + 13'(burst_len_i + 5'd1) * 13'd32 <= 13'h1000);
     grid_burst_aligned : assume (burst_addr_i[4:0] == '0);
+    ptrs_read_aligned : assume (ptrs_req_addr_i[4:0] == '0);
+    // pt-rs reads are single beats
+    ptrs_single_beat : assume (!(r_valid_i && r_id_i == 2'(ReadIdPtrs)) || r_last_i);
 
     if (rst_ni && !first_q) begin
       // every burst gets exactly one response: the dut's count follows the subordinate's
       outstanding_matches :
       assert (32'(outstanding) == 32'(accepted_q[ReadIdDesc]) + 32'(accepted_q[ReadIdGrid])
-          + 32'(accepted_q[ReadIdSeq]) + (ar_valid ? 32'd1 : 32'd0));
+          + 32'(accepted_q[ReadIdSeq]) + 32'(accepted_q[ReadIdPtrs]) + (ar_valid ? 32'd1 : 32'd0));
 
-      only_client_ids : assert (accepted_q[3] == '0);
+      // pt-rs reads leave a slot of the limit to the other clients
+      ptrs_share : assert (32'(accepted_q[ReadIdPtrs]) < CfgFormal.MaxReads);
 
       reads_within_limit : assert (outstanding <= CountWidth'(CfgFormal.MaxReads));
 
@@ -213,7 +241,10 @@ module fv_dma_read
       seq_beat_delivered :
       assert (!(r_valid_q && (r_id_q == 2'(ReadIdSeq)) && !stray && !abort_i) || seq_beat_valid);
 
-      beats_apart : assert (!(beat_valid && seq_beat_valid));
+      ptrs_beat_delivered :
+      assert (!(r_valid_q && (r_id_q == 2'(ReadIdPtrs)) && !stray && !abort_i) || ptrs_beat_valid);
+
+      beats_apart : assert (32'(beat_valid) + 32'(seq_beat_valid) + 32'(ptrs_beat_valid) <= 32'd1);
 
       // an error response on grid or sequence data is reported once, one cycle later
       data_error_reported : assert (read_error == data_error_q);
@@ -236,11 +267,12 @@ module fv_dma_read
       seq_error_cover :
       cover (r_valid_q && !stray && (r_id_q == 2'(ReadIdSeq)) && (r_resp_q != RespOkay));
       stray_cover : cover (unexpected && outstanding != '0);
+      ptrs_cover : cover (accepted_q[ReadIdPtrs] == 2 && accepted_q[ReadIdGrid] == 1);
     end
   end
 
   // outputs that the properties do not use
   logic unused;
-  assign unused = ^{desc_beat_valid, desc_beat, beat_antenna, beat_data};
+  assign unused = ^{desc_beat_valid, desc_beat, beat_antenna, beat_data, ptrs_beat_tag};
 
 endmodule
