@@ -58,6 +58,7 @@ module ckd_dma
   localparam int unsigned ByteCountWidth = $clog2(BeatBytes + 1);
   localparam int unsigned ReadCountWidth = $clog2(Cfg.MaxReads + 1);
   localparam int unsigned WriteCountWidth = $clog2(Cfg.MaxWrites + 1);
+  localparam int unsigned PtrsTagWidth = 6;
   localparam logic [2:0] BeatSize = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
 
@@ -108,6 +109,12 @@ module ckd_dma
   logic [AddrWidth-1:0] seq_burst_addr;
   logic [LenWidth-1:0] seq_burst_len;
   logic seq_beat_valid;
+  logic ptrs_req_valid;
+  logic ptrs_req_ready;
+  logic [AddrWidth-1:0] ptrs_req_addr;
+  logic [PtrsTagWidth-1:0] ptrs_req_tag;
+  logic ptrs_beat_valid;
+  logic [PtrsTagWidth-1:0] ptrs_beat_tag;
 
   ckd_dma_read #(
       .Cfg(Cfg)
@@ -134,6 +141,12 @@ module ckd_dma
       .seq_burst_addr_i (seq_burst_addr),
       .seq_burst_len_i  (seq_burst_len),
       .seq_beat_valid_o (seq_beat_valid),
+      .ptrs_req_valid_i (ptrs_req_valid),
+      .ptrs_req_ready_o (ptrs_req_ready),
+      .ptrs_req_addr_i  (ptrs_req_addr),
+      .ptrs_req_tag_i   (ptrs_req_tag),
+      .ptrs_beat_valid_o(ptrs_beat_valid),
+      .ptrs_beat_tag_o  (ptrs_beat_tag),
       .ar_valid_o       (ar_valid),
       .ar_ready_i       (axi_rsp_i.ar_ready),
       .ar_id_o          (ar_id),
@@ -151,16 +164,23 @@ module ckd_dma
       .idle_o           (read_idle)
   );
 
-  // every gather command goes to the grid gather and the sequence reader together
+  // PT-RS commands go to the PT-RS client, every other gather command to the grid gather and
+  // the sequence reader together
+  logic ptrs_cmd;
   logic grid_cmd_ready;
   logic seq_cmd_ready;
+  logic ptrs_cmd_ready;
+  logic cmd_take;
 
-  assign gather_ready_o = grid_cmd_ready && seq_cmd_ready;
+  assign ptrs_cmd = (gather_i.pass == PassPtrs);
+  assign gather_ready_o = ptrs_cmd ? ptrs_cmd_ready : (grid_cmd_ready && seq_cmd_ready);
+  assign cmd_take = gather_valid_i && gather_ready_o && !abort_i;
 
   // grid gather
-  logic  grid_valid;
-  logic  grid_ready;
-  grid_t grid;
+  logic  gather_grid_valid;
+  logic  gather_grid_ready;
+  grid_t gather_grid;
+  logic  grid_gather_idle;
   logic  gather_idle;
 
   ckd_dma_gather #(
@@ -171,7 +191,7 @@ module ckd_dma
       .flush_i        (flush_i),
       .abort_i        (abort_i),
       .job_i          (job_i),
-      .gather_valid_i (gather_valid_i && seq_cmd_ready),
+      .gather_valid_i (gather_valid_i && !ptrs_cmd && seq_cmd_ready),
       .gather_ready_o (grid_cmd_ready),
       .gather_i       (gather_i),
       .burst_valid_o  (burst_valid),
@@ -182,16 +202,68 @@ module ckd_dma
       .beat_valid_i   (beat_valid),
       .beat_antenna_i (beat_antenna),
       .beat_data_i    (beat_data),
-      .grid_valid_o   (grid_valid),
-      .grid_ready_i   (grid_ready),
-      .grid_o         (grid),
-      .idle_o         (gather_idle)
+      .grid_valid_o   (gather_grid_valid),
+      .grid_ready_i   (gather_grid_ready),
+      .grid_o         (gather_grid),
+      .idle_o         (grid_gather_idle)
   );
 
-  // estimation passes go to ckd_ls, detection to ckd_eq
-  assign grid_est_valid_o = grid_valid && (grid.pass != PassData);
-  assign grid_data_valid_o = grid_valid && (grid.pass == PassData);
-  assign grid_ready = (grid.pass == PassData) ? grid_data_ready_i : grid_est_ready_i;
+  // pt-rs fetch and emission
+  logic  ptrs_turn;
+  logic  ptrs_grid_valid;
+  logic  ptrs_grid_ready;
+  grid_t ptrs_grid;
+  logic  ptrs_idle;
+  logic  gather_done;
+
+  assign gather_done = gather_grid_valid && gather_grid_ready && gather_grid.last;
+
+  ckd_dma_ptrs #(
+      .Cfg(Cfg)
+  ) u_ptrs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .abort_i     (abort_i),
+      .job_i       (job_i),
+      .start_i     (cmd_take),
+      .data_cmd_i  (cmd_take && !ptrs_cmd),
+      .data_done_i (gather_done),
+      .cmd_valid_i (gather_valid_i && ptrs_cmd),
+      .cmd_ready_o (ptrs_cmd_ready),
+      .cmd_i       (gather_i),
+      .req_valid_o (ptrs_req_valid),
+      .req_ready_i (ptrs_req_ready),
+      .req_addr_o  (ptrs_req_addr),
+      .req_tag_o   (ptrs_req_tag),
+      .beat_valid_i(ptrs_beat_valid),
+      .beat_tag_i  (ptrs_beat_tag),
+      .beat_data_i (beat_data),
+      .turn_o      (ptrs_turn),
+      .grid_valid_o(ptrs_grid_valid),
+      .grid_ready_i(ptrs_grid_ready),
+      .grid_o      (ptrs_grid),
+      .idle_o      (ptrs_idle)
+  );
+
+  assign gather_idle = grid_gather_idle && ptrs_idle;
+
+  // a PT-RS symbol takes the output in its place among the gathers
+  logic  grid_valid;
+  logic  grid_ready;
+  grid_t grid;
+  logic  grid_to_data;
+
+  assign grid_valid = ptrs_turn ? ptrs_grid_valid : gather_grid_valid;
+  assign grid = ptrs_turn ? ptrs_grid : gather_grid;
+  assign gather_grid_ready = grid_ready && !ptrs_turn;
+  assign ptrs_grid_ready = grid_ready && ptrs_turn;
+
+  // estimation passes go to ckd_ls, detection and PT-RS to ckd_eq
+  assign grid_to_data = (grid.pass == PassData) || (grid.pass == PassPtrs);
+  assign grid_est_valid_o = grid_valid && !grid_to_data;
+  assign grid_data_valid_o = grid_valid && grid_to_data;
+  assign grid_ready = grid_to_data ? grid_data_ready_i : grid_est_ready_i;
   assign grid_est_o = grid;
   assign grid_data_o = grid;
 
@@ -206,7 +278,7 @@ module ckd_dma
       .flush_i      (flush_i),
       .abort_i      (abort_i),
       .job_i        (job_i),
-      .cmd_valid_i  (gather_valid_i && grid_cmd_ready),
+      .cmd_valid_i  (gather_valid_i && !ptrs_cmd && grid_cmd_ready),
       .cmd_ready_o  (seq_cmd_ready),
       .cmd_i        (gather_i),
       .burst_valid_o(seq_burst_valid),
@@ -393,6 +465,7 @@ module ckd_dma
     idle_o |-> (reads_outstanding == '0) && (writes_outstanding == '0) &&
         !u_read.ar_valid_q && !u_read.r_valid_q && !u_read.desc_outstanding_q &&
         (u_read.grid_outstanding == '0) && (u_read.seq_outstanding_q == '0) &&
+        (u_read.ptrs_outstanding == '0) && !u_ptrs.req_valid_q &&
         gather_idle && u_seq.lane_idle && !u_seq.a_valid_q && !u_seq.b_valid_q &&
         (u_seq.cmd_count == '0) &&
         (abort_i || ((u_seq.info_count == '0) && !u_seq.head_valid && !u_seq.carry_valid_q)) &&

@@ -10,6 +10,7 @@ ckd_dma_read.sv
 ckd_dma_lanes.sv
 ckd_dma_gather.sv
 ckd_dma_seq.sv
+ckd_dma_ptrs.sv
 ckd_dma_pack.sv
 ckd_dma_write.sv
 ckd_dma.sv

@@ -1,9 +1,9 @@
 ROOT    := $(abspath ../../..)
 BUILD   := $(ROOT)/build/unit_dma
 SEEDS   := 1 2 3
-RTL     := $(addprefix $(ROOT)/rtl/,ckd_pkg.sv ckd_fifo.sv ckd_ram_1r1w.sv ckd_round_robin.sv \
-             ckd_dma_read.sv ckd_dma_lanes.sv ckd_dma_gather.sv ckd_dma_seq.sv ckd_dma_pack.sv ckd_dma_write.sv ckd_dma.sv)
-MACROS  := $(wildcard $(ROOT)/dv/macros/fakeregfile_*.v)
+RTL     := $(addprefix $(ROOT)/rtl/,ckd_pkg.sv ckd_fifo.sv ckd_ram_1r1w.sv ckd_ram_sp.sv ckd_round_robin.sv \
+             ckd_dma_read.sv ckd_dma_lanes.sv ckd_dma_gather.sv ckd_dma_seq.sv ckd_dma_ptrs.sv ckd_dma_pack.sv ckd_dma_write.sv ckd_dma.sv)
+MACROS  := $(wildcard $(ROOT)/dv/macros/fake*.v)
 SOURCES := $(RTL) $(MACROS) tb_dma.sv
 BINARY  := $(BUILD)/obj/Vtb_dma
 
