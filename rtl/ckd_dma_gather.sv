@@ -55,6 +55,8 @@ module ckd_dma_gather
   typedef struct packed {
     sc_t sc_first;
     sc_t last_index;
+    prb_t prb_first;
+    logic [MaxPtrsPorts-1:0] ptrs_ports;
     symbol_t symbol;
     logic second;
     position_t position;
@@ -77,15 +79,32 @@ module ckd_dma_gather
   logic [MaxAntennas-1:0] antenna_enable_q;
   sc_t sc_begin_q;
   sc_t sc_total_q;
+  logic [MaxPtrsPorts-1:0] port_on_q;
+  logic [MaxPtrsPorts-1:0][1:0] port_period_q;
+  logic [MaxPtrsPorts-1:0][3:0] port_re_q;
+  logic [MaxPtrsPorts-1:0][1:0] port_rb_q;
+  logic [MaxPtrsPorts-1:0][MaxLayers-1:0] port_layers_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       antenna_enable_q <= '0;
       sc_begin_q <= '0;
       sc_total_q <= '0;
+      port_on_q <= '0;
+      port_period_q <= '0;
+      port_re_q <= '0;
+      port_rb_q <= '0;
+      port_layers_q <= '0;
     end else begin
       for (int unsigned a = 0; a < MaxAntennas; a++) begin
         antenna_enable_q[a] <= job_i.antenna_enable[a] && (a < NumAntennas);
+      end
+      for (int unsigned p = 0; p < MaxPtrsPorts; p++) begin
+        port_on_q[p] <= job_i.ptrs && job_i.ptrs_port[p].enable;
+        port_period_q[p] <= job_i.ptrs_port[p].density4 ? 2'd3 : 2'd1;
+        port_re_q[p] <= job_i.ptrs_port[p].re_offset;
+        port_rb_q[p] <= job_i.ptrs_port[p].rb_offset;
+        port_layers_q[p] <= job_i.ptrs_port[p].own_layers;
       end
       sc_begin_q <= (ScWidth'(job_i.prb_start) << 3) + (ScWidth'(job_i.prb_start) << 2);
       sc_total_q <= (ScWidth'(job_i.prb_count) << 3) + (ScWidth'(job_i.prb_count) << 2);
@@ -118,6 +137,7 @@ module ckd_dma_gather
   row_t [1:0] c_row_q;
   sc_t c_sc_q;
   sc_t c_left_q;
+  prb_t c_prb_q;
   logic c_first_q;
   logic c_second_q;
   logic c_load;
@@ -190,7 +210,13 @@ module ckd_dma_gather
     emit_info = '0;
     emit_info.sc_first = c_sc_q;
     emit_info.last_index = segment_length - 1'b1;
+    emit_info.prb_first = c_prb_q;
     emit_info.symbol = c_cmd_q.symbol + symbol_t'(c_second_q);
+    // ports whose PT-RS REs leave the data of this symbol
+    for (int unsigned p = 0; p < MaxPtrsPorts; p++) begin
+      emit_info.ptrs_ports[p] = port_on_q[p] && (c_cmd_q.pass == PassData) &&
+          job_i.ptrs_port[p].symbols[emit_info.symbol];
+    end
     emit_info.second = c_second_q;
     emit_info.position = c_cmd_q.position;
     emit_info.pass = c_cmd_q.pass;
@@ -206,18 +232,21 @@ module ckd_dma_gather
       c_valid_q <= 1'b0;
       c_sc_q <= '0;
       c_left_q <= '0;
+      c_prb_q <= '0;
       c_first_q <= 1'b0;
       c_second_q <= 1'b0;
     end else if (clear) begin
       c_valid_q <= 1'b0;
       c_sc_q <= '0;
       c_left_q <= '0;
+      c_prb_q <= '0;
       c_first_q <= 1'b0;
       c_second_q <= 1'b0;
     end else if (c_load) begin
       c_valid_q <= 1'b1;
       c_sc_q <= sc_begin_q;
       c_left_q <= sc_total_q;
+      c_prb_q <= '0;
       c_first_q <= 1'b1;
       c_second_q <= 1'b0;
     end else if (emit) begin
@@ -230,6 +259,7 @@ module ckd_dma_gather
         c_first_q <= 1'b0;
         c_sc_q <= c_sc_q + sc_t'(ChunkSubcarriers);
         c_left_q <= c_left_q - sc_t'(ChunkSubcarriers);
+        c_prb_q <= c_prb_q + prb_t'(ChunkPrbs);
       end
     end
   end
@@ -365,6 +395,11 @@ module ckd_dma_gather
   logic segment_end;
   logic out_valid_q;
   grid_t out_q;
+  prb_t prb_q;
+  logic [3:0] tone_q;
+  prb_t prb;
+  logic [3:0] tone;
+  logic [MaxLayers-1:0] ptrs_layers;
 
   ckd_fifo #(
       .T(segment_t),
@@ -409,6 +444,35 @@ module ckd_dma_gather
     end
   end
 
+  // PRB and subcarrier within it; every segment starts on a PRB
+  assign prb  = (index_q == '0) ? segment_out.info.prb_first : prb_q;
+  assign tone = (index_q == '0) ? '0 : tone_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prb_q  <= '0;
+      tone_q <= '0;
+    end else if (clear) begin
+      prb_q  <= '0;
+      tone_q <= '0;
+    end else if (advance) begin
+      prb_q  <= (tone == 4'd11) ? prb + 1'b1 : prb;
+      tone_q <= (tone == 4'd11) ? '0 : tone + 1'b1;
+    end
+  end
+
+  // layers of the streams whose PT-RS RE this is
+  always_comb begin
+    ptrs_layers = '0;
+    for (int unsigned p = 0; p < MaxPtrsPorts; p++) begin
+      if (segment_out.info.ptrs_ports[p] && (tone == port_re_q[p]) &&
+          (prb >= prb_t'(port_rb_q[p])) &&
+          (((prb[1:0] - port_rb_q[p]) & port_period_q[p]) == '0)) begin
+        ptrs_layers = ptrs_layers | port_layers_q[p];
+      end
+    end
+  end
+
   // an abort stops new entries but keeps offering the one already out, so the stream
   // rule holds. the flush that ends the drain clears it if it was never taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,7 +495,7 @@ module ckd_dma_gather
       out_q.sc <= segment_out.info.sc_first + index_q;
       out_q.prb <= '0;
       out_q.ptrs_port <= '0;
-      out_q.layer_data <= '1;
+      out_q.layer_data <= ~ptrs_layers;
       out_q.symbol <= segment_out.info.symbol;
       out_q.second <= segment_out.info.second;
       out_q.position <= segment_out.info.position;

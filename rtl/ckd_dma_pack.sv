@@ -77,6 +77,7 @@ module ckd_dma_pack
   logic [MaxStreams-1:0][ByteCountWidth-1:0] stream_bytes_q;
   offset_t [MaxStreams-1:0] stream_base_q;
   logic [MaxStreams-1:0] stream_on_q;
+  logic [MaxStreams-1:0][MaxLayers-1:0] stream_layers_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,6 +87,7 @@ module ckd_dma_pack
       stream_bytes_q <= '0;
       stream_base_q <= '0;
       stream_on_q <= '0;
+      stream_layers_q <= '0;
     end else begin
       layer_on_q <= layer_on;
       for (int unsigned k = 0; k < MaxLayers; k++) begin
@@ -95,6 +97,11 @@ module ckd_dma_pack
       stream_bytes_q <= stream_bytes;
       stream_base_q <= stream_base;
       stream_on_q <= job_i.stream_enable;
+      for (int unsigned s = 0; s < MaxStreams; s++) begin
+        for (int unsigned k = 0; k < MaxLayers; k++) begin
+          stream_layers_q[s][k] <= layer_on[k] && (job_i.layer[k].stream == StreamWidth'(s));
+        end
+      end
     end
   end
 
@@ -103,6 +110,8 @@ module ckd_dma_pack
   logic placed_valid_q;
   logic placed_last_q;
   logic placed_data_q;
+  logic [MaxStreams-1:0] placed_take_q;
+  logic [MaxStreams-1:0] take;
   beat_bytes_t placed_q;
   beat_bytes_t placed;
 
@@ -123,20 +132,31 @@ module ckd_dma_pack
     end
   end
 
+  // A stream takes an RE's bytes when its layers are data there. The layers of one stream
+  // always agree, because a PT-RS port clears every layer of its stream.
+  always_comb begin
+    for (int unsigned s = 0; s < MaxStreams; s++) begin
+      take[s] = llr_i.data && ((llr_i.layer_data & stream_layers_q[s]) == stream_layers_q[s]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       placed_valid_q <= 1'b0;
       placed_last_q  <= 1'b0;
       placed_data_q  <= 1'b0;
+      placed_take_q  <= '0;
     end else if (clear) begin
       placed_valid_q <= 1'b0;
       placed_last_q  <= 1'b0;
       placed_data_q  <= 1'b0;
+      placed_take_q  <= '0;
     end else begin
       placed_valid_q <= accept;
       if (accept) begin
         placed_last_q <= llr_i.last_of_job;
         placed_data_q <= llr_i.data;
+        placed_take_q <= take;
       end
     end
   end
@@ -174,7 +194,7 @@ module ckd_dma_pack
 
   always_comb begin
     for (int unsigned s = 0; s < MaxStreams; s++) begin
-      append_bytes[s] = (placed_data_q && stream_on_q[s]) ? stream_bytes_q[s] : '0;
+      append_bytes[s] = (placed_take_q[s] && stream_on_q[s]) ? stream_bytes_q[s] : '0;
       rotated[s] = rotate_up(placed_q, fill_q[s] - stream_base_q[s]);
       for (int unsigned i = 0; i < BeatBytes; i++) begin
         merged[s][i] = (i < 32'(fill_q[s])) ? partial_q[s][i] : rotated[s][i];
@@ -260,6 +280,13 @@ module ckd_dma_pack
   else $error("ckd_dma_pack: a transfer takes more than a beat");
 
   for (genvar s = 0; s < MaxStreams; s++) begin : g_checks
+    stream_layers_agree :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && llr_i.data && stream_on_q[s] |->
+          ((llr_i.layer_data & stream_layers_q[s]) == '0) ||
+          ((llr_i.layer_data & stream_layers_q[s]) == stream_layers_q[s]))
+    else $error("ckd_dma_pack: layers of stream %0d differ in layer_data", s);
+
     beat_needs_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni) accept && stream_on_q[s] |-> room_i[s])
     else $error("ckd_dma_pack: stream %0d accepted without room", s);
