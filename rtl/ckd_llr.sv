@@ -30,6 +30,7 @@ module ckd_llr
 
   typedef struct packed {
     logic data;
+    logic [MaxLayers-1:0] layer_data;
     logic last_of_job;
   } tag_t;
 
@@ -39,13 +40,16 @@ module ckd_llr
   logic in_valid;
   logic in_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  eq_t  in_data;
+  eq_t in_data;
   /* verilator lint_on UNUSEDSIGNAL */
   logic accept;
   logic report_start_ready;
+  logic [MaxLayers-1:0] in_layer_data;
 
   assign in_valid = job_i.dfts ? tdec_valid_i : eq_valid_i;
   assign in_data = job_i.dfts ? tdec_i : eq_i;
+  // every sample of the transform decoder is data for its layer
+  assign in_layer_data = job_i.dfts ? '1 : eq_i.layer_data;
   assign advance = skid_ready;
   // the job's last transfer waits until the report has read its sums
   assign in_ready = advance && (report_start_ready || !in_data.last_of_job);
@@ -87,7 +91,11 @@ module ckd_llr
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      tag_q[0] <= '{data: in_data.data, last_of_job: in_data.last_of_job};
+      tag_q[0] <= '{
+          data: in_data.data,
+          layer_data: in_layer_data,
+          last_of_job: in_data.last_of_job
+      };
       for (int unsigned stage = 1; stage < Depth; stage++) begin
         tag_q[stage] <= tag_q[stage-1];
       end
@@ -149,6 +157,7 @@ module ckd_llr
   always_comb begin
     skid_in = '0;
     skid_in.data = tag_q[Depth-1].data;
+    skid_in.layer_data = tag_q[Depth-1].layer_data;
     skid_in.last_of_job = tag_q[Depth-1].last_of_job;
     for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
       if (job_i.layer_enable[layer] && tag_q[Depth-1].data) begin

@@ -152,6 +152,7 @@ module tb_ckd_llr;
       e.data = v[1][0];
       e.last_of_symbol = v[2][0];
       e.last_of_job = v[3][0];
+      e.layer_data = MaxLayers'($urandom());
       for (int layer = 0; layer < MaxLayers; layer++) begin
         e.x[layer].i  = 16'(v[4+2*layer]);
         e.x[layer].q  = 16'(v[5+2*layer]);
@@ -174,6 +175,9 @@ module tb_ckd_llr;
     end
     $fwrite(out_file, "\n");
   endfunction
+
+  // layer_data of each transfer that gives an output, all ones from the transform decoder
+  logic [MaxLayers-1:0] layer_data_expect[$];
 
   // a cut run stops at the flush with the reciprocal operand at depth cut and logs nothing
   task automatic run_job(int cut);
@@ -198,6 +202,7 @@ module tb_ckd_llr;
     have_report = 0;
     cut_seen = 0;
     cut_depth = cut;
+    layer_data_expect.delete();
     while (out_count < field[10] || !have_report || sent < eq_list.size()) begin
       @(posedge clk);
       stall++;
@@ -209,6 +214,8 @@ module tb_ckd_llr;
       in_valid = job.dfts ? tdec_valid : eq_valid;
       in_ready = job.dfts ? tdec_ready : eq_ready;
       if (in_valid && in_ready) begin
+        if (eq_list[sent].data || eq_list[sent].last_of_job)
+          layer_data_expect.push_back(job.dfts ? '1 : eq_list[sent].layer_data);
         if (first_input < 0) first_input = cycles;
         sent++;
         stall = 0;
@@ -218,6 +225,13 @@ module tb_ckd_llr;
         break;
       end
       if (llr_valid && llr_ready) begin
+        if (layer_data_expect.size() == 0) begin
+          $display("ERROR: output without an input");
+          errors++;
+        end else if (layer_data_expect.pop_front() != llr.layer_data && llr.data) begin
+          $display("ERROR: layer_data %b differs from its input's", llr.layer_data);
+          errors++;
+        end
         if (field[14] == 0 && cut < 0) log_llr(llr);
         out_count++;
         last_output = cycles;
