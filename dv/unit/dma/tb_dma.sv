@@ -9,7 +9,7 @@ module tb_dma;
   localparam longint unsigned RecordRegion = 64'h4_0000_0000;
   localparam longint unsigned SeqRegion = 64'h5_0000_0000;
   localparam int unsigned TimeoutCycles = 400000;
-  localparam logic [IdWidth-1:0] StrayId = IdWidth'(3);
+  localparam logic [IdWidth-1:0] StrayId = IdWidth'(5);
   localparam int RateSkip = 64;
   localparam int WriteRateSkip = 32;
 
@@ -114,6 +114,7 @@ module tb_dma;
   int latency_min = 4;
   int latency_max = 4;
   int grid_error_rate = 0;
+  int ptrs_error_rate = 0;
   int seq_error_rate = 0;
   int desc_error_rate = 0;
   int write_error_rate = 0;
@@ -121,6 +122,7 @@ module tb_dma;
   int consumer_ready_rate = 100;
   int producer_valid_rate = 100;
   int llr_empty_rate = 5;
+  int llr_drop_rate = 10;
 
   function automatic bit chance(int percent);
     return ($urandom_range(99) < percent);
@@ -171,6 +173,7 @@ module tb_dma;
 
   // counters checked against the dut's pulses
   int grid_error_beats = 0;
+  int ptrs_error_beats = 0;
   int seq_error_beats = 0;
   int desc_error_beats = 0;
   int llr_error_bursts = 0;
@@ -233,6 +236,24 @@ module tb_dma;
     if (len > 15) fail($sformatf("%s burst of %0d beats", channel, len + 1));
   endfunction
 
+  // pt-rs reads: single beats in the order computed from the interface rules
+  longint unsigned ptrs_read_expect[$];
+  bit checking_ptrs = 1;
+  int ptrs_reads_seen = 0;
+
+  function automatic void check_ptrs_read(longint unsigned addr, int len);
+    ptrs_reads_seen++;
+    if (len != 0) fail($sformatf("pt-rs read at %h of %0d beats", addr, len + 1));
+    if (!checking_ptrs) return;
+    if (ptrs_read_expect.size() == 0) begin
+      fail($sformatf("pt-rs read at %h without an expected one", addr));
+    end else begin
+      longint unsigned want;
+      want = ptrs_read_expect.pop_front();
+      if (want != addr) fail($sformatf("pt-rs read at %h, expected %h", addr, want));
+    end
+  endfunction
+
   function automatic int latency();
     return $urandom_range(latency_max, latency_min);
   endfunction
@@ -293,7 +314,10 @@ module tb_dma;
         ar.error = 0;
         check_burst("AR", ar.addr, ar.len, axi_req.ar.size, axi_req.ar.burst);
         if (ar.id == IdWidth'(ReadIdGrid)) ar.error = chance(grid_error_rate);
-        else if (ar.id == IdWidth'(ReadIdSeq)) ar.error = chance(seq_error_rate);
+        else if (ar.id == IdWidth'(ReadIdPtrs)) begin
+          ar.error = chance(ptrs_error_rate);
+          check_ptrs_read(ar.addr, ar.len);
+        end else if (ar.id == IdWidth'(ReadIdSeq)) ar.error = chance(seq_error_rate);
         else if (ar.id == IdWidth'(ReadIdDesc)) ar.error = chance(desc_error_rate);
         else fail($sformatf("AR with id %0d", ar.id));
         if (ar.id == IdWidth'(ReadIdDesc)) begin
@@ -395,6 +419,7 @@ module tb_dma;
         axi_rsp.r.resp <= head.error ? RespSlvErr : RespOkay;
         axi_rsp.r.last <= (r_beat == head.len);
         if (head.error && head.id == IdWidth'(ReadIdGrid)) grid_error_beats++;
+        if (head.error && head.id == IdWidth'(ReadIdPtrs)) ptrs_error_beats++;
         if (head.error && head.id == IdWidth'(ReadIdSeq)) seq_error_beats++;
         if (head.id == IdWidth'(ReadIdDesc)) begin
           desc_beat_t e;
@@ -540,6 +565,10 @@ module tb_dma;
     logic last;
     logic last_of_pass;
     logic last_of_job;
+    logic [MaxLayers-1:0] layer_data;
+    bit ptrs;
+    prb_t prb;
+    ptrs_port_t ptrs_port;
   } grid_expect_t;
 
   grid_expect_t grid_expect[$];
@@ -565,7 +594,8 @@ module tb_dma;
       taken = 0;
       if (grid_est_valid && grid_data_valid) fail("grid valid on both ports");
       if (grid_est_valid && grid_est.pass == PassData) fail("data pass on the estimation port");
-      if (grid_data_valid && grid_data.pass != PassData) fail("estimation pass on the data port");
+      if (grid_data_valid && grid_data.pass != PassData && grid_data.pass != PassPtrs)
+        fail("estimation pass on the data port");
       if (grid_est_valid && grid_est_ready) begin
         seen  = grid_est;
         taken = 1;
@@ -586,8 +616,8 @@ module tb_dma;
           grid_seen++;
           for (int a = 0; a < MaxAntennas; a++) begin
             logic [31:0] want;
-            want = e.enabled[a] ? e.re[a] : lane_last[a];
-            if ((e.enabled[a] || lane_known[a]) && seen.re[a] != want)
+            want = (e.enabled[a] || e.ptrs) ? e.re[a] : lane_last[a];
+            if ((e.enabled[a] || e.ptrs || lane_known[a]) && seen.re[a] != want)
               fail($sformatf(
                    "grid sc %0d symbol %0d antenna %0d: %h, expected %h",
                    e.sc,
@@ -618,10 +648,33 @@ module tb_dma;
                  seen.last_of_job,
                  e.last_of_job
                  ));
-          lane_last  = seen.re;
-          lane_known = lane_known | e.enabled;
+          if (seen.layer_data != e.layer_data)
+            fail($sformatf(
+                 "grid sc %0d symbol %0d pass %0d: layer_data %b, expected %b",
+                 e.sc,
+                 e.symbol,
+                 e.pass,
+                 seen.layer_data,
+                 e.layer_data
+                 ));
+          if (e.ptrs && !e.last && (seen.prb != e.prb || seen.ptrs_port != e.ptrs_port))
+            fail($sformatf(
+                 "pt-rs RE sc %0d symbol %0d: prb %0d/%0d port %0d/%0d",
+                 e.sc,
+                 e.symbol,
+                 seen.prb,
+                 e.prb,
+                 seen.ptrs_port,
+                 e.ptrs_port
+                 ));
+          if (e.ptrs && e.last && seen.prb != '0) fail("pt-rs terminator with a PRB");
+          // the gather's lanes hold their own values across pt-rs transfers
+          if (!e.ptrs) begin
+            lane_last  = seen.re;
+            lane_known = lane_known | e.enabled;
+          end
         end
-      end else if (taken) begin
+      end else if (taken && seen.pass != PassPtrs) begin
         lane_last = seen.re;
       end
       grid_est_ready  <= chance(consumer_ready_rate);
@@ -680,6 +733,7 @@ module tb_dma;
   // the gather owes the REs of each command it took until they are taken, and must not report
   // idle while it owes any or holds a read beat in a lane buffer; an abort drops both
   int gather_owed = 0;
+  int ptrs_owed[$];
 
   function automatic bit lanes_hold_beat();
     return (u_dut.u_gather.u_lanes.stored_q != '0) || (u_dut.u_gather.u_lanes.head_valid_q != '0);
@@ -695,15 +749,21 @@ module tb_dma;
              u_dut.u_gather.idle_o,
              idle
              ));
-      if (!abort && (gather_owed != 0) && (u_dut.u_gather.idle_o || idle))
-        fail(
-            $sformatf(
-            "idle (gather %0d, dma %0d) with %0d REs owed", u_dut.u_gather.idle_o, idle, gather_owed
-            ));
+      // the gather and the PT-RS client together owe the REs
+      if (!abort && (gather_owed != 0) && (u_dut.gather_idle || idle))
+        fail($sformatf(
+             "idle (gather %0d, pt-rs %0d, dma %0d) with %0d REs owed",
+             u_dut.u_gather.idle_o,
+             u_dut.u_ptrs.idle_o,
+             idle,
+             gather_owed
+             ));
       if (flush || abort) begin
         gather_owed = 0;
       end else begin
-        if (gather_valid && gather_ready)
+        if (gather_valid && gather_ready && gather.pass == PassPtrs)
+          gather_owed += ptrs_owed.size() > 0 ? ptrs_owed.pop_front() : 1;
+        else if (gather_valid && gather_ready)
           gather_owed += (gather.pair ? 24 : 12) * int'(job.prb_count);
         if ((grid_est_valid && grid_est_ready) || (grid_data_valid && grid_data_ready))
           gather_owed--;
@@ -767,6 +827,18 @@ module tb_dma;
     bit pair;
     longint unsigned seq_base;
     longint unsigned seq_stride;
+    bit ptrs;
+    int symbol_start;
+    int symbol_count;
+    int dmrs_mask;
+    bit port_on[MaxPtrsPorts];
+    int port_layer[MaxPtrsPorts];
+    int port_k[MaxPtrsPorts];
+    int port_l[MaxPtrsPorts];
+    int port_rb[MaxPtrsPorts];
+    int port_re[MaxPtrsPorts];
+    int port_symbols[MaxPtrsPorts];
+    int port_own[MaxPtrsPorts];
   } job_plan_t;
 
   byte unsigned stream_expect[MaxStreams][$];
@@ -801,7 +873,197 @@ module tb_dma;
     plan.pair = 0;
     plan.seq_base = 0;
     plan.seq_stride = 0;
+    plan.ptrs = 0;
+    plan.symbol_start = 0;
+    plan.symbol_count = 14;
+    plan.dmrs_mask = 0;
+    for (int p = 0; p < MaxPtrsPorts; p++) begin
+      plan.port_on[p] = 0;
+      plan.port_layer[p] = 0;
+      plan.port_k[p] = 2;
+      plan.port_l[p] = 1;
+      plan.port_rb[p] = 0;
+      plan.port_re[p] = 0;
+      plan.port_symbols[p] = 0;
+      plan.port_own[p] = 0;
+    end
     return plan;
+  endfunction
+
+  // PT-RS symbols of a port by the l_ref rule of the interface chapter, as a slot symbol mask
+  function automatic int ptrs_symbol_mask(job_plan_t plan, int time_density);
+    int mask;
+    int reference;
+    mask = 0;
+    reference = plan.symbol_start;
+    for (int l = plan.symbol_start; l < plan.symbol_start + plan.symbol_count; l++) begin
+      if (plan.dmrs_mask[l]) reference = l;
+      else if ((l - reference) % time_density == 0) mask |= 1 << l;
+    end
+    return mask;
+  endfunction
+
+  // the decoded port fields that depend on the layers and the allocation
+  function automatic job_plan_t ptrs_derive(job_plan_t plan);
+    for (int p = 0; p < MaxPtrsPorts; p++) begin
+      plan.port_own[p] = 0;
+      plan.port_symbols[p] = 0;
+      if (!plan.port_on[p]) continue;
+      for (int k = 0; k < MaxLayers; k++) begin
+        if (plan.layers_mask[k] && plan.layer_stream[k] == plan.layer_stream[plan.port_layer[p]])
+          plan.port_own[p] |= 1 << k;
+      end
+      plan.port_symbols[p] = ptrs_symbol_mask(plan, plan.port_l[p]);
+    end
+    return plan;
+  endfunction
+
+  // a CP-OFDM job with PT-RS: DMRS symbols, then ports on distinct layers and subcarriers
+  function automatic job_plan_t ptrs_plan(bit packed_rows, int ports);
+    job_plan_t plan;
+    int chosen;
+    int layers[$];
+    int tones[$];
+    plan = random_plan(packed_rows);
+    plan.ptrs = 1;
+    plan.symbol_start = $urandom_range(2);
+    plan.symbol_count = $urandom_range(14 - plan.symbol_start, 4);
+    plan.dmrs_mask = 0;
+    for (int l = plan.symbol_start; l < plan.symbol_start + plan.symbol_count; l++) begin
+      if ($urandom_range(6) == 0) plan.dmrs_mask |= 1 << l;
+    end
+    plan.dmrs_mask &= ~(1 << (plan.symbol_start + $urandom_range(plan.symbol_count - 1)));
+    if ($countones(plan.layers_mask) < ports) plan.layers_mask = 15;
+    for (int k = 0; k < MaxLayers; k++) if (plan.layers_mask[k]) layers.push_back(k);
+    layers.shuffle();
+    for (int t = 0; t < 12; t++) tones.push_back(t);
+    tones.shuffle();
+    chosen = 0;
+    while (chosen < ports) begin
+      int p;
+      p = $urandom_range(MaxPtrsPorts - 1);
+      if (plan.port_on[p]) continue;
+      plan.port_on[p] = 1;
+      plan.port_layer[p] = layers.pop_front();
+      plan.port_k[p] = $urandom_range(1) ? 4 : 2;
+      plan.port_l[p] = 1 << $urandom_range(2);
+      plan.port_rb[p] = $urandom_range(plan.port_k[p] - 1);
+      plan.port_re[p] = tones.pop_front();
+      chosen++;
+    end
+    return ptrs_derive(plan);
+  endfunction
+
+  // PT-RS REs of one symbol in gather order: PRB ascending, then port
+  function automatic void ptrs_res(job_plan_t plan, int symbol, ref int prbs[$], ref int ports[$]);
+    prbs.delete();
+    ports.delete();
+    for (int n = 0; n < plan.prb_count; n++) begin
+      for (int p = 0; p < MaxPtrsPorts; p++) begin
+        if (plan.port_on[p] && plan.port_symbols[p][symbol] && n >= plan.port_rb[p] &&
+            (n - plan.port_rb[p]) % plan.port_k[p] == 0) begin
+          prbs.push_back(n);
+          ports.push_back(p);
+        end
+      end
+    end
+  endfunction
+
+  function automatic int ptrs_union(job_plan_t plan);
+    int mask;
+    mask = 0;
+    for (int p = 0; p < MaxPtrsPorts; p++) if (plan.port_on[p]) mask |= plan.port_symbols[p];
+    return plan.ptrs ? mask : 0;
+  endfunction
+
+  function automatic longint unsigned ptrs_word_address(job_plan_t plan, int antenna, int symbol,
+                                                        int prb, int port);
+    int sc;
+    sc = 12 * (plan.prb_start + prb) + plan.port_re[port];
+    return plan.grid_base[antenna] + longint'(symbol) * plan.stride + 4 * longint'(sc);
+  endfunction
+
+  // every read of the job's fetches, symbol by symbol, RE by RE, antenna by antenna
+  function automatic void plan_ptrs_reads(job_plan_t plan);
+    int mask;
+    int prbs [$];
+    int ports[$];
+    mask = ptrs_union(plan);
+    for (int t = 0; t < SymbolsPerSlot; t++) begin
+      if (!mask[t]) continue;
+      ptrs_res(plan, t, prbs, ports);
+      foreach (prbs[i]) begin
+        for (int a = 0; a < MaxAntennas; a++) begin
+          if (plan.antennas_mask[a])
+            ptrs_read_expect.push_back(ptrs_word_address(plan, a, t, prbs[i], ports[i]) & ~64'd31);
+        end
+      end
+    end
+  endfunction
+
+  // one PassPtrs command with its transfers and terminator
+  function automatic void plan_ptrs_command(job_plan_t plan, gather_cmd_t g);
+    int prbs[$];
+    int ports[$];
+    grid_expect_t e;
+    gather_queue.push_back(g);
+    ptrs_res(plan, int'(g.symbol), prbs, ports);
+    ptrs_owed.push_back(prbs.size() + 1);
+    foreach (prbs[i]) begin
+      e.enabled = '1;
+      for (int a = 0; a < MaxAntennas; a++) begin
+        e.re[a] = plan.antennas_mask[a] ?
+            memory_word(ptrs_word_address(plan, a, int'(g.symbol), prbs[i], ports[i])) : '0;
+      end
+      e.sc = sc_t'(12 * (plan.prb_start + prbs[i]) + plan.port_re[ports[i]]);
+      e.symbol = g.symbol;
+      e.second = 0;
+      e.position = g.position;
+      e.pass = PassPtrs;
+      e.first = (i == 0);
+      e.last = 0;
+      e.last_of_pass = 0;
+      e.last_of_job = 0;
+      e.layer_data = '1;
+      e.ptrs = 1;
+      e.prb = prb_t'(prbs[i]);
+      e.ptrs_port = ptrs_port_t'(ports[i]);
+      grid_expect.push_back(e);
+    end
+    e.enabled = '1;
+    e.re = '0;
+    e.sc = '0;
+    e.symbol = g.symbol;
+    e.second = 0;
+    e.position = g.position;
+    e.pass = PassPtrs;
+    e.first = (prbs.size() == 0);
+    e.last = 1;
+    e.last_of_pass = 0;
+    e.last_of_job = 0;
+    e.layer_data = '1;
+    e.ptrs = 1;
+    e.prb = '0;
+    e.ptrs_port = '0;
+    grid_expect.push_back(e);
+  endfunction
+
+  // layers for which a data RE is data: a PT-RS RE of a port leaves its stream's layers
+  function automatic logic [MaxLayers-1:0] data_layers(job_plan_t plan, pass_e pass, int symbol,
+                                                       int sc);
+    logic [MaxLayers-1:0] cleared;
+    int tone;
+    int prb;
+    cleared = '0;
+    if (!plan.ptrs || pass != PassData) return '1;
+    tone = (sc - 12 * plan.prb_start) % 12;
+    prb  = (sc - 12 * plan.prb_start) / 12;
+    for (int p = 0; p < MaxPtrsPorts; p++) begin
+      if (plan.port_on[p] && plan.port_symbols[p][symbol] && tone == plan.port_re[p] &&
+          prb >= plan.port_rb[p] && (prb - plan.port_rb[p]) % plan.port_k[p] == 0)
+        cleared |= MaxLayers'(plan.port_own[p]);
+    end
+    return ~cleared;
   endfunction
 
   // a DFT-s-OFDM plan; the sequence image starts at any word of a beat
@@ -838,6 +1100,21 @@ module tb_dma;
     j.double_symbol = plan.pair;
     j.seq_base = plan.seq_base;
     j.seq_stride = plan.seq_stride[31:0];
+    j.ptrs = plan.ptrs;
+    for (int p = 0; p < MaxPtrsPorts; p++) begin
+      if (!plan.ptrs || !plan.port_on[p]) continue;
+      j.ptrs_port[p].enable = 1'b1;
+      j.ptrs_port[p].layer = 2'(plan.port_layer[p]);
+      j.ptrs_port[p].stream = 2'(plan.layer_stream[plan.port_layer[p]]);
+      j.ptrs_port[p].own_layers = MaxLayers'(plan.port_own[p]);
+      j.ptrs_port[p].density4 = (plan.port_k[p] == 4);
+      j.ptrs_port[p].re_offset = 4'(plan.port_re[p]);
+      j.ptrs_port[p].rb_offset = 2'(plan.port_rb[p]);
+      j.ptrs_port[p].prbs = plan.prb_count > plan.port_rb[p] ?
+          prb_t'((plan.prb_count - plan.port_rb[p] + plan.port_k[p] - 1) / plan.port_k[p]) : '0;
+      j.ptrs_port[p].symbols = symbol_mask_t'(plan.port_symbols[p]);
+    end
+    j.ptrs_symbols = symbol_mask_t'(ptrs_union(plan));
     return j;
   endfunction
 
@@ -865,72 +1142,147 @@ module tb_dma;
     end
   endfunction
 
-  // gather commands of one job with their expected REs
-  function automatic void plan_gathers(job_plan_t plan, int commands);
+  // one grid gather command with its expected REs
+  function automatic void plan_gather(job_plan_t plan, gather_cmd_t g);
     int total;
     int sc0;
+    int first_index;
     total = 12 * plan.prb_count;
     sc0   = 12 * plan.prb_start;
+    gather_queue.push_back(g);
+    first_index = grid_expect.size();
+    for (int offset = 0; offset < total; offset += (g.pair ? 24 : total)) begin
+      int length;
+      length = g.pair ? ((total - offset) < 24 ? (total - offset) : 24) : total;
+      for (int half = 0; half <= int'(g.pair); half++) begin
+        for (int i = 0; i < length; i++) begin
+          grid_expect_t e;
+          int sc;
+          int symbol;
+          sc = sc0 + offset + i;
+          symbol = int'(g.symbol) + half;
+          e.enabled = plan.antennas_mask[MaxAntennas-1:0];
+          for (int a = 0; a < MaxAntennas; a++) begin
+            e.re[a] =
+                memory_word(plan.grid_base[a] + longint'(symbol) * plan.stride + 4 * longint'(sc));
+          end
+          e.sc = sc_t'(sc);
+          e.symbol = symbol_t'(symbol);
+          e.second = half[0];
+          e.position = g.position;
+          e.pass = g.pass;
+          e.first = 0;
+          e.last = 0;
+          e.last_of_pass = 0;
+          e.last_of_job = 0;
+          e.layer_data = data_layers(plan, g.pass, symbol, sc);
+          e.ptrs = 0;
+          e.prb = '0;
+          e.ptrs_port = '0;
+          grid_expect.push_back(e);
+        end
+      end
+    end
+    if (plan.dfts && g.pass != PassData) plan_fill(plan, g);
+    grid_expect[first_index].first = 1;
+    grid_expect[$].last = 1;
+    grid_expect[$].last_of_pass = g.last_of_pass;
+    grid_expect[$].last_of_job = g.last_of_job;
+  endfunction
+
+  // random gather commands of one job
+  function automatic void plan_gathers(job_plan_t plan, int commands);
+    if (plan.ptrs) begin
+      plan_ptrs_gathers(plan);
+      return;
+    end
     for (int c = 0; c < commands; c++) begin
       gather_cmd_t g;
-      int first_index;
       g.pair = plan.dfts ? plan.pair : 1'($urandom_range(1));
       g.symbol = symbol_t'($urandom_range(g.pair ? 12 : 13));
       g.pass = pass_e'($urandom_range(2));
       g.position = position_t'($urandom_range(3));
       g.last_of_pass = $urandom_range(1);
       g.last_of_job = (c == commands - 1);
-      gather_queue.push_back(g);
-      first_index = grid_expect.size();
-      for (int offset = 0; offset < total; offset += (g.pair ? 24 : total)) begin
-        int length;
-        length = g.pair ? ((total - offset) < 24 ? (total - offset) : 24) : total;
-        for (int half = 0; half <= int'(g.pair); half++) begin
-          for (int i = 0; i < length; i++) begin
-            grid_expect_t e;
-            int sc;
-            int symbol;
-            sc = sc0 + offset + i;
-            symbol = int'(g.symbol) + half;
-            e.enabled = plan.antennas_mask[MaxAntennas-1:0];
-            for (int a = 0; a < MaxAntennas; a++) begin
-              e.re[a] = memory_word(
-                  plan.grid_base[a] + longint'(symbol) * plan.stride + 4 * longint'(sc));
-            end
-            e.sc = sc_t'(sc);
-            e.symbol = symbol_t'(symbol);
-            e.second = half[0];
-            e.position = g.position;
-            e.pass = g.pass;
-            e.first = 0;
-            e.last = 0;
-            e.last_of_pass = 0;
-            e.last_of_job = 0;
-            grid_expect.push_back(e);
-          end
-        end
-      end
-      if (plan.dfts && g.pass != PassData) plan_fill(plan, g);
-      grid_expect[first_index].first = 1;
-      grid_expect[$].last = 1;
-      grid_expect[$].last_of_pass = g.last_of_pass;
-      grid_expect[$].last_of_job = g.last_of_job;
+      plan_gather(plan, g);
     end
   endfunction
 
+  // A job with PT-RS as ckd_cmd orders it: estimation of the first DMRS symbol, then every
+  // data symbol in turn, each after the PT-RS commands up to a random look-ahead.
+  function automatic void plan_ptrs_gathers(job_plan_t plan);
+    int mask;
+    int issued;
+    int first_dmrs;
+    int data_symbols[$];
+    gather_cmd_t g;
+    mask = ptrs_union(plan);
+    issued = 0;
+    first_dmrs = -1;
+    plan_ptrs_reads(plan);
+    for (int l = plan.symbol_start; l < plan.symbol_start + plan.symbol_count; l++) begin
+      if (plan.dmrs_mask[l] && first_dmrs < 0) first_dmrs = l;
+      if (!plan.dmrs_mask[l]) data_symbols.push_back(l);
+    end
+    if (first_dmrs >= 0) begin
+      for (int pass = 0; pass < 2; pass++) begin
+        g.pass = pass_e'(pass);
+        g.symbol = symbol_t'(first_dmrs);
+        g.pair = 0;
+        g.position = 0;
+        g.last_of_pass = 1;
+        g.last_of_job = 0;
+        plan_gather(plan, g);
+      end
+    end
+    foreach (data_symbols[i]) begin
+      int ahead;
+      ahead = $urandom_range(3);
+      for (int t = 0; t < SymbolsPerSlot; t++) begin
+        if (mask[t] && !issued[t] && t <= data_symbols[i] + ahead) begin
+          g.pass = PassPtrs;
+          g.symbol = symbol_t'(t);
+          g.pair = 0;
+          g.position = position_t'($urandom_range(3));
+          g.last_of_pass = 0;
+          g.last_of_job = 0;
+          plan_ptrs_command(plan, g);
+          issued |= 1 << t;
+        end
+      end
+      g.pass = PassData;
+      g.symbol = symbol_t'(data_symbols[i]);
+      g.pair = 0;
+      g.position = position_t'($urandom_range(3));
+      g.last_of_pass = (i == data_symbols.size() - 1);
+      g.last_of_job = (i == data_symbols.size() - 1);
+      plan_gather(plan, g);
+    end
+    if (data_symbols.size() == 0 || issued != mask)
+      fail("pt-rs plan without data or with a symbol left");
+  endfunction
+
   // llr transfers of one job with each stream's expected image
+  // A stream drops an RE's bytes when layer_data clears its layers, as for a PT-RS RE of one
+  // of its ports. Bits of layers the job does not use are random.
   function automatic void plan_llrs(job_plan_t plan, int transfers, bit last_has_data);
     for (int s = 0; s < MaxStreams; s++) stream_expect[s].delete();
     for (int t = 0; t < transfers; t++) begin
       llr_t l;
+      bit   dropped[MaxStreams];
       for (int k = 0; k < MaxLayers; k++) begin
         for (int b = 0; b < MaxQm; b++) l.llr[k][b] = 8'($urandom());
+      end
+      for (int s = 0; s < MaxStreams; s++) dropped[s] = chance(llr_drop_rate);
+      for (int k = 0; k < MaxLayers; k++) begin
+        l.layer_data[k] = plan.layers_mask[k] ? !dropped[plan.layer_stream[k]] : 1'($urandom());
       end
       l.last_of_job = (t == transfers - 1);
       l.data = l.last_of_job ? last_has_data : (chance(llr_empty_rate) ? 1'b0 : 1'b1);
       llr_queue.push_back(l);
       if (l.data) begin
         for (int s = 0; s < MaxStreams; s++) begin
+          if (dropped[s]) continue;
           for (int k = 0; k < MaxLayers; k++) begin
             if (plan.layers_mask[k] && plan.layer_stream[k] == s) begin
               for (int b = 0; b < plan.stream_qm[s]; b++) stream_expect[s].push_back(l.llr[k][b]);
@@ -1009,10 +1361,12 @@ module tb_dma;
   // one whole job: gathers and llr writes run side by side
   task automatic run_job(job_plan_t plan, int commands, int transfers, string name);
     int start_pulses;
+    int start_reads;
     int waited;
     @(posedge clk);
     job <= job_from_plan(plan);
     @(posedge clk);
+    start_reads = ptrs_reads_seen;
     plan_gathers(plan, commands);
     plan_llrs(plan, transfers, $urandom_range(1));
     start_pulses = job_done_pulses;
@@ -1035,11 +1389,26 @@ module tb_dma;
     wait_until_idle(name);
     if (job_done_pulses != start_pulses + 1)
       fail($sformatf("%s: job_done pulsed %0d times", name, job_done_pulses - start_pulses));
+    if (ptrs_read_expect.size() != 0)
+      fail($sformatf("%s: %0d pt-rs reads never issued", name, ptrs_read_expect.size()));
+    if (!plan.ptrs && ptrs_reads_seen != start_reads)
+      fail($sformatf(
+           "%s: job without pt-rs issued %0d reads on id 3", name, ptrs_reads_seen - start_reads));
     pulse_flush();
     clear_llr_regions();
     $display("%s: %0d antennas mask %b, PRBs %0d+%0d, layers %b, done at cycle %0d", name,
              $countones(plan.antennas_mask), plan.antennas_mask[3:0], plan.prb_start,
              plan.prb_count, plan.layers_mask[3:0], cycle);
+    if (plan.ptrs)
+      $display(
+          "%s: PT-RS symbols %b, DMRS %b, %0d reads",
+          name,
+          14'(ptrs_union(
+              plan
+          )),
+          14'(plan.dmrs_mask),
+          ptrs_reads_seen - start_reads
+      );
   endtask
 
   task automatic descriptor_and_records(int count);
@@ -1081,8 +1450,9 @@ module tb_dma;
     end
   endtask
 
-  // abort with bursts in flight, then a clean job on the same unit
-  task automatic run_aborted_job(job_plan_t plan, int delay, string name);
+  // Abort with bursts in flight, then a clean job on the same unit. A PT-RS job is aborted
+  // with PT-RS reads outstanding, or, with in_emission set, while its REs are on the grid stream.
+  task automatic run_aborted_job(job_plan_t plan, int delay, string name, bit in_emission = 0);
     bit seq_open;
     int waited;
     int ready_rate;
@@ -1095,7 +1465,9 @@ module tb_dma;
     waited   = 0;
     // a DFT-s-OFDM job is aborted with sequence bursts in flight
     seq_open = !plan.dfts;
-    while (!reads_open() || !writes_open() || !seq_open) begin
+    // a PT-RS job may finish its only fetch before any write, so it waits for the fetch alone
+    while (plan.ptrs ? (!in_emission && read_queue[ReadIdPtrs].size() == 0) :
+           (!reads_open() || !writes_open() || !seq_open)) begin
       seq_open = seq_open || (read_queue[ReadIdSeq].size() > 0);
       @(posedge clk);
       waited++;
@@ -1107,10 +1479,12 @@ module tb_dma;
     // the consumers stop taking until the flush, so the abort meets a held grid entry
     // and the drain must finish without it being taken
     ready_rate = consumer_ready_rate;
-    consumer_ready_rate = 0;
+    if (!(plan.ptrs && in_emission)) consumer_ready_rate = 0;
     waited = 0;
     // a DFT-s-OFDM job is aborted in a cycle with a sequence burst outstanding instead
-    while (plan.dfts ? (read_queue[ReadIdSeq].size() == 0) : (!grid_est_valid && !grid_data_valid))
+    while (plan.ptrs ? (in_emission ? !(grid_data_valid && grid_data.pass == PassPtrs) :
+                        (read_queue[ReadIdPtrs].size() == 0)) :
+           plan.dfts ? (read_queue[ReadIdSeq].size() == 0) : (!grid_est_valid && !grid_data_valid))
     begin
       @(posedge clk);
       waited++;
@@ -1119,11 +1493,15 @@ module tb_dma;
         break;
       end
     end
+    consumer_ready_rate = 0;
     abort <= 1'b1;
     checking_grid = 0;
     checking_fill = 0;
+    checking_ptrs = 0;
     if (plan.dfts && read_queue[ReadIdSeq].size() == 0)
       fail($sformatf("%s: no sequence burst in flight at the abort", name));
+    if (plan.ptrs && !in_emission && read_queue[ReadIdPtrs].size() == 0)
+      fail($sformatf("%s: no pt-rs read in flight at the abort", name));
     // a lane that no job enables again keeps a value the bench never saw
     lane_known = '0;
     wait_cycles($urandom_range(40, 5));
@@ -1150,8 +1528,11 @@ module tb_dma;
     consumer_ready_rate = ready_rate;
     grid_expect.delete();
     fill_expect.delete();
+    ptrs_read_expect.delete();
+    ptrs_owed.delete();
     checking_grid = 1;
     checking_fill = 1;
+    checking_ptrs = 1;
     clear_llr_regions();
     $display("%s: aborted after %0d cycles, drained at cycle %0d", name, delay, cycle);
   endtask
@@ -1265,8 +1646,10 @@ module tb_dma;
     plan_gathers(plan, commands);
     w_beats = 0;
     llr_empty_rate = 0;
+    llr_drop_rate = 0;
     plan_llrs(plan, 4000, 1);
     llr_empty_rate = 5;
+    llr_drop_rate  = 10;
     while (grid_expect.size() != 0 || job_done_pulses == 0 || llr_queue.size() != 0) begin
       @(posedge clk);
       if (cycle > TimeoutCycles * 4) begin
@@ -1284,6 +1667,98 @@ module tb_dma;
       fail($sformatf("grid rate %f below one RE position per cycle", grid_rate));
     if (w_beats - WriteRateSkip != int'(w_last_cycle - w_first_cycle + 1))
       fail($sformatf("write rate %f below one beat per cycle", write_rate));
+    check_llr_images(1);
+    wait_until_idle(name);
+    pulse_flush();
+    clear_llr_regions();
+  endtask
+
+  // Fetch time of one PT-RS symbol of 274 REs on four antennas (two ports, K = 2, their REs in
+  // separate beats) at a fixed read round trip, while the data of two symbols streams. The grid
+  // must keep one RE position per cycle meanwhile.
+  task automatic measure_ptrs_fetch(int round_trip, string name);
+    job_plan_t plan;
+    gather_cmd_t g;
+    longint unsigned setup_cycle;
+    longint unsigned full_cycle;
+    int start_reads;
+    int waited;
+    real grid_rate;
+    bit rate_kept;
+    plan = random_plan(1);
+    plan.antennas_mask = 15;
+    plan.prb_start = 0;
+    plan.prb_count = 273;
+    plan.layers_mask = 15;
+    plan.layer_stream = '{0, 0, 1, 1};
+    plan.ptrs = 1;
+    plan.symbol_start = 0;
+    plan.symbol_count = 14;
+    plan.dmrs_mask = 1 << 2;
+    for (int p = 0; p < 2; p++) begin
+      plan.port_on[p] = 1;
+      plan.port_layer[p] = 2 * p;
+      plan.port_k[p] = 2;
+      plan.port_l[p] = 1;
+      plan.port_rb[p] = 0;
+      plan.port_re[p] = 11 * p;
+    end
+    plan = ptrs_derive(plan);
+    // only symbol 4 is fetched, so its fetch starts with the first data command
+    plan.port_symbols[0] = 1 << 4;
+    plan.port_symbols[1] = 1 << 4;
+    latency_min = round_trip;
+    latency_max = round_trip;
+    @(posedge clk);
+    job <= job_from_plan(plan);
+    @(posedge clk);
+    start_reads = ptrs_reads_seen;
+    plan_ptrs_reads(plan);
+    for (int l = 0; l < 2; l++) begin
+      g = '{
+          pass: PassData,
+          symbol: symbol_t'(l),
+          pair: 0,
+          position: 0,
+          last_of_pass: 0,
+          last_of_job: 0
+      };
+      plan_gather(plan, g);
+    end
+    g = '{pass: PassPtrs, symbol: 4, pair: 0, position: 1, last_of_pass: 0, last_of_job: 0};
+    plan_ptrs_command(plan, g);
+    g = '{pass: PassData, symbol: 4, pair: 0, position: 1, last_of_pass: 1, last_of_job: 1};
+    plan_gather(plan, g);
+    plan_llrs(plan, 20, 1);
+    grid_seen = 0;
+    setup_cycle = 0;
+    full_cycle = 0;
+    waited = 0;
+    while (grid_expect.size() != 0 || job_done_pulses == 0) begin
+      @(posedge clk);
+      // fetch states 1 (setup) and 3 (buffer full) of ckd_dma_ptrs
+      if (setup_cycle == 0 && int'(u_dut.u_ptrs.state_q) == 1) setup_cycle = cycle;
+      if (full_cycle == 0 && int'(u_dut.u_ptrs.state_q) == 3) begin
+        full_cycle = cycle;
+        // the rate over the data REs taken while the fetch ran
+        grid_rate  = real'(grid_seen - RateSkip) / real'(grid_last_cycle - grid_first_cycle + 1);
+        rate_kept  = (grid_seen - RateSkip == int'(grid_last_cycle - grid_first_cycle + 1));
+      end
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("%s: timed out, %0d REs left", name, grid_expect.size()));
+        break;
+      end
+    end
+    $display(
+        "%s: %0d reads at a %0d-cycle round trip fetched in %0d cycles, grid %f REs per cycle meanwhile",
+        name, ptrs_reads_seen - start_reads, round_trip, full_cycle - setup_cycle, grid_rate);
+    if (ptrs_reads_seen - start_reads != 274 * 4)
+      fail($sformatf(
+           "%s: %0d pt-rs reads, expected %0d", name, ptrs_reads_seen - start_reads, 274 * 4));
+    if (full_cycle == 0 || !rate_kept)
+      fail($sformatf(
+           "%s: grid rate %f below one RE position per cycle during the fetch", name, grid_rate));
     check_llr_images(1);
     wait_until_idle(name);
     pulse_flush();
@@ -1308,6 +1783,8 @@ module tb_dma;
     record_queue.delete();
     grid_expect.delete();
     fill_expect.delete();
+    ptrs_read_expect.delete();
+    ptrs_owed.delete();
     desc_expect.delete();
     desc_addresses.delete();
     records_sent.delete();
@@ -1360,6 +1837,7 @@ module tb_dma;
     latency_min = 20;
     latency_max = 20;
     measure_rates("rate");
+    measure_ptrs_fetch(64, "pt-rs fetch");
 
     // descriptor fetches and records under backpressure
     ar_ready_rate = 60;
@@ -1430,6 +1908,79 @@ module tb_dma;
       run_job(plan, 2, 1, "single PRB at the carrier edge, one empty llr transfer");
     end
 
+    // PT-RS jobs: K 2 and 4, offsets, one to four ports, one to four antennas at any word
+    for (int n = 0; n < 8; n++) begin
+      job_plan_t plan;
+      plan = ptrs_plan(n % 2 == 0, n % 4 + 1);
+      plan.antennas_mask = (n < 4) ? ((1 << (n + 1)) - 1) : $urandom_range(15, 1);
+      for (int a = 0; a < MaxAntennas; a++) begin
+        plan.grid_base[a] = GridRegion + longint'(a) * 64'h0100_0000 +
+            32 * longint'($urandom_range(5000)) + 4 * longint'((n + 3 * a) % 8);
+      end
+      run_job(plan, 0, $urandom_range(800, 20), $sformatf("pt-rs %0d, %0d ports", n, n % 4 + 1));
+    end
+
+    // four ports on 273 PRBs: 548 REs in one symbol
+    begin
+      job_plan_t plan;
+      plan = ptrs_plan(1, 4);
+      plan.prb_start = 0;
+      plan.prb_count = 273;
+      for (int p = 0; p < MaxPtrsPorts; p++) begin
+        plan.port_k[p]  = 2;
+        plan.port_rb[p] = 0;
+      end
+      plan = ptrs_derive(plan);
+      run_job(plan, 0, 300, "pt-rs, four ports on 273 PRBs");
+    end
+
+    // ports of two streams on one RE
+    begin
+      job_plan_t plan;
+      plan = ptrs_plan(1, 2);
+      plan.layers_mask = 15;
+      plan.layer_stream = '{0, 1, 2, 2};
+      foreach (plan.port_on[p]) plan.port_on[p] = 0;
+      for (int p = 0; p < 2; p++) begin
+        plan.port_on[p] = 1;
+        plan.port_layer[p] = p;
+        plan.port_k[p] = 2;
+        plan.port_rb[p] = 1;
+        plan.port_re[p] = 5;
+      end
+      plan = ptrs_derive(plan);
+      run_job(plan, 0, 300, "pt-rs, ports of two streams on one RE");
+    end
+
+    // a PT-RS symbol without a PT-RS RE: one PRB, K = 2 and k_ref^RB = 1, which validation
+    // refuses, so the unit must still end the symbol with its terminator
+    begin
+      job_plan_t plan;
+      plan = ptrs_plan(1, 1);
+      plan.prb_count = 1;
+      plan.prb_start = $urandom_range(272);
+      foreach (plan.port_on[p]) begin
+        if (plan.port_on[p]) begin
+          plan.port_k[p]  = 2;
+          plan.port_rb[p] = 1;
+        end
+      end
+      plan = ptrs_derive(plan);
+      run_job(plan, 0, 30, "pt-rs symbol without a PT-RS RE");
+    end
+
+    // aborts inside a PT-RS fetch and inside its emission, each followed by a clean job
+    for (int n = 0; n < 4; n++) begin
+      job_plan_t plan;
+      // a plan whose PT-RS symbols leave no fetch to abort is drawn again
+      do plan = ptrs_plan(1, $urandom_range(4, 1)); while (ptrs_union(plan) == 0);
+      plan.prb_count = 200 + $urandom_range(73);
+      plan.prb_start = $urandom_range(273 - plan.prb_count);
+      run_aborted_job(plan, $urandom_range(40, 5), $sformatf("pt-rs abort %0d", n), n % 2 == 1);
+      plan = ptrs_plan(0, $urandom_range(4, 1));
+      run_job(plan, 0, 300, $sformatf("pt-rs after abort %0d", n));
+    end
+
     // aborts with bursts in flight, each followed by a clean job
     for (int n = 0; n < 5; n++) begin
       job_plan_t plan;
@@ -1465,7 +2016,7 @@ module tb_dma;
       grid_error_rate  = 30;
       desc_error_rate  = 50;
       write_error_rate = 50;
-      descriptor_and_records(8);
+      descriptor_and_records(12);
       plan = random_plan(1);
       // four layers of 256QAM give dozens of llr bursts to hit with errors
       plan.layers_mask = 15;
@@ -1477,6 +2028,10 @@ module tb_dma;
       plan.prb_count = 270;
       plan.prb_start = $urandom_range(3);
       run_job(plan, 4, 200, "sequence read errors");
+      ptrs_error_rate = 20;
+      plan = ptrs_plan(1, 2);
+      run_job(plan, 0, 200, "pt-rs read errors");
+      ptrs_error_rate  = 0;
       seq_error_rate   = 0;
       grid_error_rate  = 0;
       desc_error_rate  = 0;
@@ -1502,12 +2057,13 @@ module tb_dma;
 
     // pulse totals
     wait_cycles(10);
-    if (read_error_pulses != grid_error_beats + seq_error_beats)
+    if (read_error_pulses != grid_error_beats + seq_error_beats + ptrs_error_beats)
       fail($sformatf(
-           "read_error pulses %0d, grid error beats %0d, sequence error beats %0d",
+           "read_error pulses %0d, grid error beats %0d, sequence error beats %0d, pt-rs %0d",
            read_error_pulses,
            grid_error_beats,
-           seq_error_beats
+           seq_error_beats,
+           ptrs_error_beats
            ));
     if (write_error_pulses != llr_error_bursts)
       fail($sformatf(
@@ -1520,10 +2076,20 @@ module tb_dma;
     if (unexpected_pulses != strays_sent)
       fail($sformatf("unexpected pulses %0d, strays %0d", unexpected_pulses, strays_sent));
     if (desc_expect.size() != 0) fail("descriptor beats missing");
-    if (grid_error_beats == 0 || seq_error_beats == 0 || llr_error_bursts == 0 ||
+    if (grid_error_beats == 0 || seq_error_beats == 0 || ptrs_error_beats == 0 ||
+        llr_error_bursts == 0 ||
         record_error_bursts == 0 ||
         desc_error_beats == 0 || strays_sent == 0)
-      fail("an error case was never exercised");
+      fail($sformatf(
+           "an error case was never exercised: grid %0d seq %0d pt-rs %0d llr %0d record %0d desc %0d stray %0d",
+           grid_error_beats,
+           seq_error_beats,
+           ptrs_error_beats,
+           llr_error_bursts,
+           record_error_bursts,
+           desc_error_beats,
+           strays_sent
+           ));
     $display(
         "pulses: read_error %0d, write_error %0d, record_done %0d, record_error %0d, unexpected %0d",
         read_error_pulses, write_error_pulses, record_done_pulses, record_error_pulses,
