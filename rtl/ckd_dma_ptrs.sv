@@ -20,7 +20,7 @@ module ckd_dma_ptrs
     input logic data_cmd_i,
     input logic data_done_i,
 
-    // PassPtrs commands; only the symbol and the position are used
+    // PassPtrs commands, of which the symbol and the position are used
     input  logic        cmd_valid_i,
     output logic        cmd_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -543,7 +543,7 @@ module ckd_dma_ptrs
     end
   end
 
-  // the output stays offered through an abort; only the flush drops it
+  // the output stays offered through an abort until the flush
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
