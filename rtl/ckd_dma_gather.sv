@@ -444,7 +444,7 @@ module ckd_dma_gather
     end
   end
 
-  // PRB and subcarrier within it; every segment starts on a PRB
+  // PRB and subcarrier of the RE, counted from the first PRB of its segment
   assign prb  = (index_q == '0) ? segment_out.info.prb_first : prb_q;
   assign tone = (index_q == '0) ? '0 : tone_q;
 
