@@ -196,6 +196,8 @@ module tb_ckd_regs;
   function automatic void expect_descriptor();
     desc_t probe;
     desc_layer_t layer_probe;
+    desc_ptrs_port_t port_probe;
+    desc_ptrs_take_t take_probe;
 
     put("CKD_DESC_BYTES", longint'(DescBytes));
     put("CKD_DESC_GRID_ALIGN", longint'(GridAlignBytes));
@@ -348,6 +350,74 @@ module tb_ckd_regs;
     layer_probe = '0;
     layer_probe.nid1 = '1;
     place("CKD_DESC_LAYER_NID1", DescBits'(layer_probe), 1);
+
+    // pt-rs ports: base, stride and each element
+    for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+      probe = '0;
+      probe.ptrs_port[port] = '1;
+      put($sformatf("CKD_DESC_PTRS_PORT_OFFSET(%0d)", port), longint'(low_bit(probe)) / 8);
+    end
+    probe = '0;
+    probe.ptrs_port[0] = '1;
+    put("CKD_DESC_PTRS_PORT_BASE", longint'(low_bit(probe)) / 8);
+    put("CKD_DESC_PTRS_PORT_STRIDE", longint'($bits(desc_ptrs_port_t)) / 8);
+
+    // port fields, relative to the port's own offset
+    port_probe = '0;
+    port_probe.enable = '1;
+    place("CKD_DESC_PTRS_PORT_ENABLE", DescBits'(port_probe), 1);
+    port_probe = '0;
+    port_probe.layer = '1;
+    place("CKD_DESC_PTRS_PORT_LAYER", DescBits'(port_probe), 1);
+    port_probe = '0;
+    port_probe.freq_density = '1;
+    place("CKD_DESC_PTRS_PORT_FREQ_DENSITY", DescBits'(port_probe), 1);
+    port_probe = '0;
+    port_probe.time_density = '1;
+    place("CKD_DESC_PTRS_PORT_TIME_DENSITY", DescBits'(port_probe), 1);
+    port_probe = '0;
+    port_probe.re_offset = '1;
+    place("CKD_DESC_PTRS_PORT_RE_OFFSET", DescBits'(port_probe), 1);
+    port_probe = '0;
+    port_probe.rb_offset = '1;
+    place("CKD_DESC_PTRS_PORT_RB_OFFSET", DescBits'(port_probe), 1);
+
+    // take nibbles of one word, one per layer
+    probe = '0;
+    probe.ptrs_take = '1;
+    put("CKD_DESC_PTRS_TAKE_OFFSET", longint'(low_bit(probe)) / 8);
+    put("CKD_DESC_PTRS_TAKE_STRIDE_BITS", longint'($bits(desc_ptrs_take_t)));
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      probe = '0;
+      probe.ptrs_take[layer] = '1;
+      put($sformatf("CKD_DESC_PTRS_TAKE_SHIFT(%0d)", layer), longint'(low_bit(probe) % WordBits));
+    end
+    take_probe = '0;
+    take_probe.take = '1;
+    put("CKD_DESC_PTRS_TAKE_ENABLE_BIT", longint'(low_bit(DescBits'(take_probe))));
+    take_probe = '0;
+    take_probe.port = '1;
+    put("CKD_DESC_PTRS_TAKE_PORT_SHIFT", longint'(low_bit(DescBits'(take_probe))));
+    put("CKD_DESC_PTRS_TAKE_PORT_WIDTH", longint'($bits(ptrs_port_t)));
+
+    probe = '0;
+    probe.ptrs_dfts.enable = '1;
+    place("CKD_DESC_PTRS_DFTS_ENABLE", probe, 1);
+    probe = '0;
+    probe.ptrs_dfts.groups = '1;
+    place("CKD_DESC_PTRS_DFTS_GROUPS", probe, 1);
+    probe = '0;
+    probe.ptrs_dfts.samples = '1;
+    place("CKD_DESC_PTRS_DFTS_SAMPLES", probe, 1);
+    probe = '0;
+    probe.ptrs_dfts.time_density = '1;
+    place("CKD_DESC_PTRS_DFTS_TIME_DENSITY", probe, 1);
+    probe = '0;
+    probe.ptrs_dfts.cover_index = '1;
+    place("CKD_DESC_PTRS_DFTS_COVER_INDEX", probe, 1);
+    probe = '0;
+    probe.ptrs_nid = '1;
+    place("CKD_DESC_PTRS_NID", probe, 1);
   endfunction
 
   function automatic void expect_record();
