@@ -18,10 +18,12 @@ module ckd_cmd_decode
     output error_e error_o
 );
 
-  // positions and checks, symbol map, byte counts
+  // positions and checks, symbol map, byte counts; a cp-ofdm job with pt-rs then takes
+  // its pt-rs bytes off in three more stages
   localparam int unsigned DecodeLatency = 3;
+  localparam int unsigned PtrsDecodeLatency = DecodeLatency + 3;
 
-  localparam int unsigned NumErrors = 16;
+  localparam int unsigned NumErrors = int'(ErrPtrsAllocation);
   localparam int unsigned QmSumWidth = 6;
   localparam int unsigned RePerPrbWidth = 8;
   localparam int unsigned PrbQmWidth = PrbWidth + QmSumWidth;
@@ -34,6 +36,10 @@ module ckd_cmd_decode
   localparam int unsigned DftsCdmNoData = 2;
   localparam int unsigned Type1CdmGroups = 2;
   localparam int unsigned Type2CdmGroups = 3;
+  localparam int unsigned PtrsCountWidth = $clog2(SymbolsPerSlot + 1);
+  localparam int unsigned PtrsResWidth = PtrsCountWidth + PrbWidth;
+  localparam int unsigned PtrsPortBytesWidth = PtrsResWidth + QmSumWidth;
+  localparam int unsigned PtrsBytesWidth = PtrsPortBytesWidth + $clog2(MaxPtrsPorts);
 
   localparam logic [SymbolWidth:0] SlotEnd = (SymbolWidth + 1)'(SymbolsPerSlot);
   localparam logic [PrbWidth:0] CarrierEnd = (PrbWidth + 1)'(CarrierPrbs);
@@ -211,6 +217,34 @@ module ckd_cmd_decode
                                         (desc_i.seq_stride[GridAlignBits-1:0] != '0));
   end
 
+  // pt-rs rules and port fields
+  logic [ErrPtrsAllocation:ErrPtrsWaveform] ptrs_error_flags;
+  logic ptrs;
+  job_ptrs_port_t [MaxPtrsPorts-1:0] ptrs_port;
+  logic [MaxPtrsPorts-1:0][2:0] ptrs_time_density;
+  qm_sum_t [MaxPtrsPorts-1:0] ptrs_qm_sum;
+  logic [MaxLayers-1:0] ptrs_take;
+  ptrs_port_t [MaxLayers-1:0] ptrs_take_port;
+  job_ptrs_dfts_t ptrs_dfts;
+  logic [2:0] dfts_time_density;
+
+  ckd_cmd_ptrs_rules #(
+      .QmSumWidth(QmSumWidth)
+  ) u_ptrs_rules (
+      .desc_i             (desc_i),
+      .layer_enable_i     (layer_enable),
+      .qm_sum_i           (qm_sum),
+      .error_flags_o      (ptrs_error_flags),
+      .ptrs_o             (ptrs),
+      .port_o             (ptrs_port),
+      .port_time_density_o(ptrs_time_density),
+      .port_qm_sum_o      (ptrs_qm_sum),
+      .take_o             (ptrs_take),
+      .take_port_o        (ptrs_take_port),
+      .dfts_o             (ptrs_dfts),
+      .dfts_time_density_o(dfts_time_density)
+  );
+
   always_comb begin
     llr_misaligned = 1'b0;
     for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
@@ -241,6 +275,7 @@ module ckd_cmd_decode
     error_flags[ErrCovGroup] = desc_i.cov_group_log2 > 3'(MaxCovGroupLog2);
     error_flags[ErrGridAlign] = grid_misaligned;
     error_flags[ErrLlrAlign] = llr_misaligned;
+    error_flags[int'(ErrPtrsAllocation):int'(ErrPtrsWaveform)] = ptrs_error_flags;
   end
 
   // Fields copied from the descriptor. The descriptor and its ring index are held until
@@ -300,6 +335,11 @@ module ckd_cmd_decode
     job_next_s1.layer_enable = layer_enable;
     job_next_s1.antenna_enable = antenna_enable;
     job_next_s1.stream_enable = stream_enable;
+    job_next_s1.ptrs = ptrs;
+    job_next_s1.ptrs_port = ptrs_port;
+    job_next_s1.ptrs_take = ptrs_take;
+    job_next_s1.ptrs_take_port = ptrs_take_port;
+    job_next_s1.ptrs_dfts = ptrs_dfts;
 
     // positions only when the symbol and dmrs rules pass
     job_next_s1.num_positions = positions_ok ? table_count : '0;
@@ -317,6 +357,10 @@ module ckd_cmd_decode
   job_t job_s1;
   error_flags_t error_flags_s1;
   qm_sum_t [MaxStreams-1:0] qm_sum_s1;
+  logic [MaxPtrsPorts-1:0][2:0] ptrs_time_density_s1;
+  logic [2:0] dfts_time_density_s1;
+  // read by the pt-rs byte stages, which run while no other descriptor enters
+  qm_sum_t [MaxPtrsPorts-1:0] ptrs_qm_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,6 +375,9 @@ module ckd_cmd_decode
       job_s1 <= job_next_s1;
       error_flags_s1 <= error_flags;
       qm_sum_s1 <= qm_sum;
+      ptrs_time_density_s1 <= ptrs_time_density;
+      dfts_time_density_s1 <= dfts_time_density;
+      ptrs_qm_sum_q <= ptrs_qm_sum;
     end
   end
 
@@ -469,6 +516,42 @@ module ckd_cmd_decode
     end
   end
 
+  // pt-rs symbols of each port by its time density
+  symbol_mask_t every_symbol;
+  symbol_mask_t second_symbol;
+  symbol_mask_t fourth_symbol;
+
+  ckd_cmd_ptrs_symbols u_ptrs_symbols (
+      .symbol_map_i  (symbol_map),
+      .symbol_start_i(job_s1.symbol_start),
+      .every_o       (every_symbol),
+      .second_o      (second_symbol),
+      .fourth_o      (fourth_symbol)
+  );
+
+  function automatic symbol_mask_t ptrs_mask(input logic enable, input logic [2:0] time_density);
+    if (!enable) begin
+      return '0;
+    end
+    case (time_density)
+      3'd1: return every_symbol;
+      3'd2: return second_symbol;
+      3'd4: return fourth_symbol;
+      default: return '0;
+    endcase
+  endfunction
+
+  symbol_mask_t [MaxPtrsPorts-1:0] port_symbols;
+  symbol_mask_t ptrs_symbols;
+
+  always_comb begin
+    ptrs_symbols = '0;
+    for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+      port_symbols[port] = ptrs_mask(job_s1.ptrs_port[port].enable, ptrs_time_density_s1[port]);
+      ptrs_symbols |= port_symbols[port];
+    end
+  end
+
   job_t job_next_s2;
 
   logic [1:0] position_gaps;
@@ -483,6 +566,11 @@ module ckd_cmd_decode
     job_next_s2 = job_s1;
     job_next_s2.symbol_map = symbol_map;
     job_next_s2.cfo_scale = CfoScales[position_gaps][position_span];
+    for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+      job_next_s2.ptrs_port[port].symbols = port_symbols[port];
+    end
+    job_next_s2.ptrs_symbols = ptrs_symbols;
+    job_next_s2.ptrs_dfts.symbols = ptrs_mask(job_s1.ptrs_dfts.enable, dfts_time_density_s1);
   end
 
   always_ff @(posedge clk_i) begin
@@ -491,6 +579,28 @@ module ckd_cmd_decode
       error_s2 <= error_code;
       re_per_prb_s2 <= re_per_prb;
       prb_qm_s2 <= prb_qm;
+    end
+  end
+
+  // pt-rs REs of each port, symbols times PRBs
+  logic [PtrsResWidth-1:0] port_res[MaxPtrsPorts];
+
+  always_comb begin
+    for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+      logic [PtrsCountWidth-1:0] count;
+      count = '0;
+      for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
+        count += PtrsCountWidth'(job_s2.ptrs_port[port].symbols[symbol]);
+      end
+      port_res[port] = PtrsResWidth'(count) * PtrsResWidth'(job_s2.ptrs_port[port].prbs);
+    end
+  end
+
+  logic [PtrsResWidth-1:0] port_res_q[MaxPtrsPorts];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s2) begin
+      port_res_q <= port_res;
     end
   end
 
@@ -515,18 +625,72 @@ module ckd_cmd_decode
     end
   end
 
+  logic valid_s3;
+  logic valid_s4;
+  logic valid_s5;
+  logic valid_s6;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_o <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
     end else begin
-      valid_o <= valid_s2;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3 && job_q.ptrs;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  // a job without pt-rs leaves here, as before
+  assign valid_o = (valid_s3 && !job_q.ptrs) || valid_s6;
+
+  // stage 4: pt-rs bytes of each port
+  logic [PtrsPortBytesWidth-1:0] port_bytes_q[MaxPtrsPorts];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s3) begin
+      for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+        port_bytes_q[port] <= PtrsPortBytesWidth'(port_res_q[port]) *
+            PtrsPortBytesWidth'(ptrs_qm_sum_q[port]);
+      end
+    end
+  end
+
+  // stage 5: pt-rs bytes of each stream, from its own ports only
+  logic [PtrsBytesWidth-1:0] own_bytes  [MaxStreams];
+  logic [PtrsBytesWidth-1:0] own_bytes_q[MaxStreams];
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+      own_bytes[stream] = '0;
+      for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+        if (job_q.stream_enable[stream] && job_q.ptrs_port[port].enable &&
+            (job_q.ptrs_port[port].stream == 2'(stream))) begin
+          own_bytes[stream] += PtrsBytesWidth'(port_bytes_q[port]);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (valid_s4) begin
+      own_bytes_q <= own_bytes;
+    end
+  end
+
+  // stage 6: data bytes without them
+  always_ff @(posedge clk_i) begin
     if (valid_s2) begin
       job_q   <= job_next_s3;
       error_o <= error_s2;
+    end else if (valid_s5) begin
+      for (int unsigned stream = 0; stream < MaxStreams; stream++) begin
+        job_q.stream_bytes[stream] <= job_q.stream_bytes[stream] -
+            StreamBytesWidth'(own_bytes_q[stream]);
+      end
     end
   end
 
@@ -543,7 +707,7 @@ module ckd_cmd_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycles_since_reset <= 0;
-    end else if (cycles_since_reset < DecodeLatency) begin
+    end else if (cycles_since_reset < PtrsDecodeLatency) begin
       cycles_since_reset <= cycles_since_reset + 1;
     end
   end
@@ -553,10 +717,26 @@ module ckd_cmd_decode
   else $error("valid_o within %0d cycles of reset", DecodeLatency);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (cycles_since_reset == DecodeLatency) |-> (valid_o == $past(
+    (cycles_since_reset == DecodeLatency) |-> (valid_o == ($past(
       valid_i, DecodeLatency
-  )))
+  ) && !job_o.ptrs)))
   else $error("decode latency is not %0d cycles", DecodeLatency);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && !job_o.ptrs |-> $past(
+      valid_i, DecodeLatency
+  ))
+  else $error("decode latency of a job without pt-rs is not %0d cycles", DecodeLatency);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o && job_o.ptrs |-> (cycles_since_reset == PtrsDecodeLatency) && $past(
+      valid_i, PtrsDecodeLatency
+  ))
+  else $error("decode latency of a job with pt-rs is not %0d cycles", PtrsDecodeLatency);
+
+  // copied fields come from the held descriptor, so one descriptor is decoded at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i |-> !(valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5 || valid_s6))
+  else $error("descriptor entered while another is decoded");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_o |-> (error_o <= error_e'(NumErrors)))
@@ -586,6 +766,41 @@ module ckd_cmd_decode
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o && !job_o.stream_enable[stream] |-> (job_o.stream_bytes[stream] == '0))
     else $error("bytes on disabled stream %0d", stream);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o && (error_o == ErrNone) |-> (job_o.ptrs_symbols == (job_o.ptrs_port[0].symbols |
+        job_o.ptrs_port[1].symbols | job_o.ptrs_port[2].symbols | job_o.ptrs_port[3].symbols)))
+  else $error("pt-rs symbols are not the union of the ports");
+
+  for (genvar port = 0; port < MaxPtrsPorts; port++) begin : g_ptrs_port_assert
+    symbol_mask_t data_symbols;
+
+    always_comb begin
+      for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
+        data_symbols[symbol] = job_o.symbol_map[symbol].data && !job_o.symbol_map[symbol].dmrs;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && !job_o.ptrs_port[port].enable |-> (job_o.ptrs_port[port] == '0))
+    else $error("disabled pt-rs port %0d carries fields", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && (error_o == ErrNone) && job_o.ptrs_port[port].enable |->
+        job_o.ptrs_port[port].own_layers[job_o.ptrs_port[port].layer] &&
+        ((job_o.ptrs_port[port].symbols & ~data_symbols) == '0) &&
+        (job_o.ptrs_port[port].prbs != '0) && !job_o.dfts)
+    else
+      $error("pt-rs port %0d of a valid job is not on its own layer, data symbols and PRBs", port);
+  end
+
+  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_ptrs_take_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && (error_o == ErrNone) && job_o.ptrs_take[layer] |->
+        job_o.layer_enable[layer] && job_o.ptrs_port[job_o.ptrs_take_port[layer]].enable &&
+        job_o.ptrs_port[job_o.ptrs_take_port[layer]].own_layers[layer])
+    else $error("layer %0d takes a port of another stream", layer);
   end
 
   for (genvar position = 0; position < MaxPositions; position++) begin : g_position_assert

@@ -1,6 +1,8 @@
 ckd_pkg.sv
 -F ckd_lib.f
 ckd_cmd_positions.sv
+ckd_cmd_ptrs_rules.sv
+ckd_cmd_ptrs_symbols.sv
 ckd_cmd_decode.sv
 ckd_cmd_regs.sv
 ckd_cmd_ring.sv

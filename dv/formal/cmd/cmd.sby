@@ -17,7 +17,7 @@ prove: abc orpos; pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS ckd_pkg.sv ckd_ram_sp.sv fakeram7_256x32.v ckd_cmd_positions.sv ckd_cmd_decode.sv ckd_cmd_regs.sv ckd_cmd_ring.sv ckd_cmd_seq.sv ckd_cmd.sv fv_cmd.sv --top fv_cmd
+read_slang -D SYNTHESIS ckd_pkg.sv ckd_ram_sp.sv fakeram7_256x32.v ckd_cmd_positions.sv ckd_cmd_ptrs_rules.sv ckd_cmd_ptrs_symbols.sv ckd_cmd_decode.sv ckd_cmd_regs.sv ckd_cmd_ring.sv ckd_cmd_seq.sv ckd_cmd.sv fv_cmd.sv --top fv_cmd
 prep -top fv_cmd
 flatten
 script cut.ys
@@ -27,6 +27,8 @@ script cut.ys
 ../../../rtl/ckd_ram_sp.sv
 ../../macros/fakeram7_256x32.v
 ../../../rtl/ckd_cmd_positions.sv
+../../../rtl/ckd_cmd_ptrs_rules.sv
+../../../rtl/ckd_cmd_ptrs_symbols.sv
 ../../../rtl/ckd_cmd_decode.sv
 ../../../rtl/ckd_cmd_regs.sv
 ../../../rtl/ckd_cmd_ring.sv

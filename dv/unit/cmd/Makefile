@@ -4,7 +4,8 @@ SEEDS ?= 1 2 3 4
 
 RTL := $(ROOT)/rtl/ckd_pkg.sv $(ROOT)/rtl/ckd_ram_sp.sv \
   $(addprefix $(ROOT)/dv/macros/,$(shell cat $(ROOT)/dv/macros/macros.f)) \
-  $(ROOT)/rtl/ckd_cmd_positions.sv $(ROOT)/rtl/ckd_cmd_decode.sv \
+  $(ROOT)/rtl/ckd_cmd_positions.sv $(ROOT)/rtl/ckd_cmd_ptrs_rules.sv \
+  $(ROOT)/rtl/ckd_cmd_ptrs_symbols.sv $(ROOT)/rtl/ckd_cmd_decode.sv \
   $(ROOT)/rtl/ckd_cmd_regs.sv $(ROOT)/rtl/ckd_cmd_ring.sv $(ROOT)/rtl/ckd_cmd_seq.sv \
   $(ROOT)/rtl/ckd_cmd.sv
 TB := tb_ckd_cmd.sv

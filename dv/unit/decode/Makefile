@@ -6,7 +6,8 @@ COUNT ?= 4000
 # a second build below the carrier size, so the MaxPrbs rule can be broken inside the carrier
 REDUCED_PRBS := 100
 
-RTL := $(ROOT)/rtl/ckd_pkg.sv $(ROOT)/rtl/ckd_cmd_positions.sv $(ROOT)/rtl/ckd_cmd_decode.sv
+RTL := $(ROOT)/rtl/ckd_pkg.sv $(ROOT)/rtl/ckd_cmd_positions.sv $(ROOT)/rtl/ckd_cmd_ptrs_rules.sv \
+  $(ROOT)/rtl/ckd_cmd_ptrs_symbols.sv $(ROOT)/rtl/ckd_cmd_decode.sv
 TB := tb_ckd_cmd_decode.sv
 VECTORS := $(BUILD_DIR)/vectors.txt
 REDUCED_VECTORS := $(BUILD_DIR)/vectors_reduced.txt

@@ -15,12 +15,18 @@ CARRIER_PRBS = 273
 # the configuration's MaxPrbs, set from the command line
 MAX_PRBS = CARRIER_PRBS
 SUBCARRIERS = 12
+PTRS_PORTS = 4
+# rows of the PT-RS group pattern table, TS 38.211 table 6.4.1.2.2.2-1, with the fewest
+# PRBs that the interface chapter's validation rule asks of each
+PTRS_PATTERNS = {(2, 2): 1, (2, 4): 1, (4, 2): 1, (4, 4): 2, (8, 4): 4}
 
 ERRORS = (
     "NONE", "SLOT_NUMBER", "CARRIER_START", "PRB_RANGE", "SYMBOLS", "DMRS_CONFIG",
     "LAYERS_ANTENNAS", "MODULATION", "STREAM_MODULATION", "CDM_GROUP", "BPSK_CP_OFDM",
     "DFTS_LAYERS", "DFTS_DATA_IN_DMRS", "DFTS_PRB_COUNT", "COV_GROUP", "GRID_ALIGN",
-    "LLR_ALIGN",
+    "LLR_ALIGN", "PTRS_WAVEFORM", "PTRS_PORT_LAYER", "PTRS_PORT_SHARED", "PTRS_FREQ_DENSITY",
+    "PTRS_TIME_DENSITY", "PTRS_RB_OFFSET", "PTRS_RE_OFFSET", "PTRS_RE_SHARED", "PTRS_TAKE",
+    "PTRS_PATTERN", "PTRS_ALLOCATION",
 )
 ERR = {name: code for code, name in enumerate(ERRORS)}
 
@@ -93,6 +99,14 @@ class Desc:
         ("stream", 2), ("qm", 4), ("cdm_group", 2), ("delta", 3), ("wf_neg", 1), ("wt_neg", 1),
         ("nscid", 1), ("nid0", 16), ("nid1", 16),
     )
+    PORT_FIELDS = (
+        ("enable", 1), ("layer", 2), ("freq_density", 3), ("time_density", 3),
+        ("re_offset", 4), ("rb_offset", 3),
+    )
+    TAKE_FIELDS = (("take", 1), ("port", 2))
+    DFTS_FIELDS = (
+        ("enable", 1), ("groups", 4), ("samples", 4), ("time_density", 3), ("cover_index", 2),
+    )
 
     def __init__(self, rng):
         for name, width in self.FIELDS:
@@ -102,19 +116,42 @@ class Desc:
         self.grid_base = [rng.getrandbits(64) for _ in range(ANTENNAS)]
         self.llr_base = [rng.getrandbits(64) for _ in range(STREAMS)]
         self.ring_index = rng.getrandbits(16)
+        self.ports = [{name: rng.getrandbits(width) for name, width in self.PORT_FIELDS}
+                      for _ in range(PTRS_PORTS)]
+        self.takes = [{name: rng.getrandbits(width) for name, width in self.TAKE_FIELDS}
+                      for _ in range(LAYERS)]
+        self.dfts_ptrs = {name: rng.getrandbits(width) for name, width in self.DFTS_FIELDS}
+        self.ptrs_nid = rng.getrandbits(16)
+
+    def clear_ptrs(self):
+        """No PT-RS field set; the other bits of the words stay random."""
+        for port in self.ports:
+            port["enable"] = 0
+        for take in self.takes:
+            take["take"] = 0
+        self.dfts_ptrs["enable"] = 0
 
     def check_widths(self):
         for name, width in self.FIELDS:
             assert 0 <= getattr(self, name) < (1 << width), name
-        for layer in self.layers:
-            for name, width in self.LAYER_FIELDS:
-                assert 0 <= layer[name] < (1 << width), name
+        for group, fields in ((self.layers, self.LAYER_FIELDS), (self.ports, self.PORT_FIELDS),
+                              (self.takes, self.TAKE_FIELDS), ([self.dfts_ptrs], self.DFTS_FIELDS)):
+            for entry in group:
+                for name, width in fields:
+                    assert 0 <= entry[name] < (1 << width), name
+        assert 0 <= self.ptrs_nid < (1 << 16)
 
     def values(self):
         out = [getattr(self, name) for name, _ in self.FIELDS]
         for layer in self.layers:
             out += [layer[name] for name, _ in self.LAYER_FIELDS]
-        return out + self.grid_base + self.llr_base + [self.ring_index]
+        out += self.grid_base + self.llr_base + [self.ring_index]
+        for port in self.ports:
+            out += [port[name] for name, _ in self.PORT_FIELDS]
+        for take in self.takes:
+            out += [take[name] for name, _ in self.TAKE_FIELDS]
+        out += [self.dfts_ptrs[name] for name, _ in self.DFTS_FIELDS]
+        return out + [self.ptrs_nid]
 
 
 def is_smooth(count):
@@ -200,6 +237,53 @@ def has_data_re(d):
     return False
 
 
+def dmrs_subcarrier(d, k, delta):
+    """Subcarrier k of a PRB carries the DMRS of a layer with this Delta."""
+    if not 0 <= k < SUBCARRIERS:
+        return False
+    if d.dmrs_type2:
+        return k - delta in (0, 1, 6, 7)
+    return (k - delta) % 2 == 0
+
+
+def ptrs_rules(d):
+    """Rules 17 to 27 in code order, each True when broken."""
+    ports = [p for p in d.ports if p["enable"]]
+    takes = [(i, d.takes[i]) for i in enabled_layers(d) if d.takes[i]["take"]]
+    dfts_ptrs = d.dfts_ptrs["enable"]
+
+    def stream_of(port):
+        return d.layers[port["layer"]]["stream"]
+
+    def rb_limit(port):
+        k = port["freq_density"]
+        return d.prb_count % k if d.prb_count % k else k
+
+    pairs = [(a, b) for n, a in enumerate(ports) for b in ports[n + 1:]]
+    pattern = (d.dfts_ptrs["groups"], d.dfts_ptrs["samples"])
+    return [
+        (d.dfts and (ports or takes)) or (not d.dfts and dfts_ptrs),
+        any(p["layer"] >= d.num_layers for p in ports),
+        any(a["layer"] == b["layer"] for a, b in pairs),
+        any(p["freq_density"] not in (2, 4) for p in ports),
+        any(p["time_density"] not in (1, 2, 4) for p in ports)
+        or (d.dfts and dfts_ptrs and d.dfts_ptrs["time_density"] not in (1, 2)),
+        # K is checked by the rule before, so only ports of a valid K are looked at here
+        any(p["rb_offset"] >= rb_limit(p) for p in ports if p["freq_density"] in (2, 4)),
+        any(not dmrs_subcarrier(d, p["re_offset"], d.layers[p["layer"]]["delta"]) for p in ports),
+        any(stream_of(a) == stream_of(b) and a["re_offset"] == b["re_offset"] for a, b in pairs),
+        any(not d.ports[t["port"]]["enable"]
+            or stream_of(d.ports[t["port"]]) != d.layers[i]["stream"] for i, t in takes),
+        d.dfts and dfts_ptrs and pattern not in PTRS_PATTERNS,
+        d.dfts and dfts_ptrs and pattern in PTRS_PATTERNS and d.prb_count < PTRS_PATTERNS[pattern],
+    ]
+
+
+def has_ptrs_field(d):
+    return (any(p["enable"] for p in d.ports) or any(t["take"] for t in d.takes)
+            or d.dfts_ptrs["enable"])
+
+
 def validate(d):
     layers = [d.layers[i] for i in enabled_layers(d)]
     groups = 3 if d.dmrs_type2 else 2
@@ -225,7 +309,7 @@ def validate(d):
         any(d.grid_base[a] % 4 for a in range(ANTENNAS) if a < d.num_antennas)
         or d.symbol_stride % 4 or (d.dfts and (d.seq_base % 4 or d.seq_stride % 4)),
         any(d.llr_base[s] % 32 for s in enabled_streams(d)),
-    ]
+    ] + ptrs_rules(d)
     for code, failed in enumerate(rules, start=1):
         if failed:
             return code
@@ -259,16 +343,24 @@ def decode(d):
     if len(starts) > 1:
         span = time2[-1] - time2[0]
         cfo_scale = round(65536 * (len(starts) - 1) / span)
+    error = validate(d)
+    ptrs = decode_ptrs(d, starts, width)
     stream_bytes = []
     for stream in range(STREAMS):
         bits = sum(d.layers[i]["qm"] for i in enabled_layers(d)
                    if d.layers[i]["stream"] == stream)
-        stream_bytes.append(min(d.prb_count * res_per_prb * bits, (1 << 24) - 1))
+        data_res = d.prb_count * res_per_prb - len(ptrs["own_res"][stream])
+        # an invalid descriptor can give more PT-RS REs than REs, and is not compared then
+        stream_bytes.append(min(max(0, data_res) * bits, (1 << 24) - 1))
     layer_enable = sum(1 << i for i in enabled_layers(d))
     antenna_enable = sum(1 << a for a in range(ANTENNAS) if a < d.num_antennas)
     stream_enable = sum(1 << s for s in enabled_streams(d))
     return {
-        "error": validate(d),
+        "error": error,
+        # a descriptor with a PT-RS field that fails validation leaves the decoded PT-RS
+        # fields and byte counts open, because its record carries neither
+        "ptrs_checked": int(error == 0 or not has_ptrs_field(d)),
+        "ptrs": ptrs,
         "layer_enable": layer_enable,
         "antenna_enable": antenna_enable,
         "stream_enable": stream_enable,
@@ -280,6 +372,61 @@ def decode(d):
         "symbol_map": symbol_map,
         "ties": sum(1 for l in range(SYMBOLS) if _is_tie(starts, time2, symbol_map[l], l)),
     }
+
+
+def ptrs_symbols(d, starts, width, time_density):
+    """PT-RS symbols by the l_ref procedure as the interface chapter states it."""
+    dmrs = {first + k for first in starts for k in range(width)}
+    symbols = []
+    for l in range(d.symbol_start, d.symbol_start + d.symbol_count):
+        if l in dmrs:
+            continue
+        before = [m for m in dmrs if m < l]
+        reference = max(before) if before else d.symbol_start
+        if (l - reference) % time_density == 0:
+            symbols.append(l)
+    return symbols
+
+
+def mask(symbols):
+    return sum(1 << l for l in symbols)
+
+
+def decode_ptrs(d, starts, width):
+    """Decoded PT-RS fields of a descriptor, meaningful when it passes validation."""
+    out = {"ptrs": int(not d.dfts and any(p["enable"] for p in d.ports)), "ports": [],
+           "symbols": 0, "take": [], "take_port": [], "own_res": [set() for _ in range(STREAMS)]}
+    for port in d.ports:
+        if not port["enable"] or port["time_density"] not in (1, 2, 4):
+            out["ports"].append({"enable": 0, "layer": 0, "stream": 0, "own_layers": 0,
+                                 "density4": 0, "re_offset": 0, "rb_offset": 0, "prbs": 0,
+                                 "symbols": 0})
+            continue
+        stream = d.layers[port["layer"]]["stream"]
+        prbs = list(range(port["rb_offset"], d.prb_count, max(1, port["freq_density"])))
+        symbols = ptrs_symbols(d, starts, width, port["time_density"])
+        own_layers = sum(1 << i for i in enabled_layers(d) if d.layers[i]["stream"] == stream)
+        out["ports"].append({
+            "enable": 1, "layer": port["layer"], "stream": stream, "own_layers": own_layers,
+            "density4": int(port["freq_density"] == 4), "re_offset": port["re_offset"],
+            "rb_offset": port["rb_offset"] & 3, "prbs": len(prbs), "symbols": mask(symbols),
+        })
+        out["symbols"] |= mask(symbols)
+        if not d.dfts:
+            out["own_res"][stream] |= {(l, n, port["re_offset"]) for l in symbols for n in prbs}
+    for i in range(LAYERS):
+        take = int(i < d.num_layers and d.takes[i]["take"])
+        out["take"].append(take)
+        out["take_port"].append(d.takes[i]["port"] if take else 0)
+    dfts = d.dfts_ptrs
+    if d.dfts and dfts["enable"] and dfts["time_density"] in (1, 2):
+        out["dfts"] = {"enable": 1, "groups": dfts["groups"], "samples": dfts["samples"] & 7,
+                       "cover_index": dfts["cover_index"], "nid": d.ptrs_nid,
+                       "symbols": mask(ptrs_symbols(d, starts, width, dfts["time_density"]))}
+    else:
+        out["dfts"] = {"enable": 0, "groups": 0, "samples": 0, "cover_index": 0, "nid": 0,
+                       "symbols": 0}
+    return out
 
 
 def _is_tie(starts, time2, entry, l):
@@ -296,6 +443,14 @@ def expected_values(e):
     out += [e["num_positions"]] + e["position_symbol"] + e["position_time2"] + [e["cfo_scale"]]
     for entry in e["symbol_map"]:
         out += list(entry)
+    ptrs = e["ptrs"]
+    out += [e["ptrs_checked"], ptrs["ptrs"]]
+    for port in ptrs["ports"]:
+        out += [port[name] for name in ("enable", "layer", "stream", "own_layers", "density4",
+                                        "re_offset", "rb_offset", "prbs", "symbols")]
+    out += [ptrs["symbols"]] + ptrs["take"] + ptrs["take_port"]
+    out += [ptrs["dfts"][name] for name in ("enable", "groups", "samples", "cover_index", "nid",
+                                            "symbols")]
     return out
 
 
@@ -317,6 +472,7 @@ def cell_possible(double, type_b, duration, additional, pos3):
 def valid_desc(rng, double=None, type_b=None, additional=None, duration=None, pos3=None,
                dfts=None):
     d = Desc(rng)
+    d.clear_ptrs()
     d.double_symbol = rng.getrandbits(1) if double is None else double
     d.mapping_type_b = rng.getrandbits(1) if type_b is None else type_b
     if pos3 is None:
@@ -380,6 +536,169 @@ def valid_desc(rng, double=None, type_b=None, additional=None, duration=None, po
         d.llr_base[s] &= ~31
     assert validate(d) == 0
     return d
+
+
+# PT-RS on a valid descriptor
+
+
+def rb_limit(prb_count, k):
+    return prb_count % k if prb_count % k else k
+
+
+def dmrs_subcarriers(d, layer):
+    delta = d.layers[layer]["delta"]
+    return [k for k in range(SUBCARRIERS) if dmrs_subcarrier(d, k, delta)]
+
+
+def add_ptrs(rng, d, ports=None, time_density=None, freq_density=None, check=True):
+    """Ports on distinct layers of a valid CP-OFDM descriptor, each with a k_ref^RE of its
+    own that no other port of its stream uses, and takes of own-stream ports."""
+    d.clear_ptrs()
+    count = ports if ports is not None else rng.randint(1, d.num_layers)
+    layers = rng.sample(range(d.num_layers), min(count, d.num_layers))
+    slots = rng.sample(range(PTRS_PORTS), len(layers))
+    used = {}
+    for slot, layer in zip(slots, layers):
+        stream = d.layers[layer]["stream"]
+        free = [k for k in dmrs_subcarriers(d, layer) if k not in used.get(stream, set())]
+        port = d.ports[slot]
+        k = rng.choice((2, 4)) if freq_density is None else freq_density
+        port.update(enable=1, layer=layer, freq_density=k,
+                    time_density=rng.choice((1, 2, 4)) if time_density is None else time_density,
+                    re_offset=rng.choice(free),
+                    rb_offset=rng.randint(0, rb_limit(d.prb_count, k) - 1))
+        used.setdefault(stream, set()).add(port["re_offset"])
+    for i in range(LAYERS):
+        own = [slot for slot in slots
+               if d.layers[d.ports[slot]["layer"]]["stream"] == d.layers[i]["stream"]]
+        if i < d.num_layers and own and rng.random() < 0.8:
+            d.takes[i].update(take=1, port=rng.choice(own))
+    assert not check or validate(d) == 0
+    return d
+
+
+def add_dfts_ptrs(rng, d, pattern=None):
+    """DFT-s-OFDM PT-RS on a valid DFT-s-OFDM descriptor with enough PRBs."""
+    d.clear_ptrs()
+    fits = [row for row, prbs in PTRS_PATTERNS.items() if d.prb_count >= prbs]
+    groups, samples = pattern if pattern is not None else rng.choice(fits)
+    d.dfts_ptrs.update(enable=1, groups=groups, samples=samples,
+                       time_density=rng.choice((1, 2)), cover_index=rng.getrandbits(2))
+    assert validate(d) == 0
+    return d
+
+
+def valid_ptrs_desc(rng, **kwargs):
+    d = valid_desc(rng, dfts=0, **kwargs)
+    return add_ptrs(rng, d)
+
+
+def valid_dfts_ptrs_desc(rng, **kwargs):
+    while True:
+        d = valid_desc(rng, dfts=1, **kwargs)
+        if d.dfts:
+            d.prb_count = rng.choice([n for n in range(4, MAX_PRBS + 1) if is_smooth(n)])
+            d.prb_start = rng.randint(0, CARRIER_PRBS - d.prb_count)
+            return add_dfts_ptrs(rng, d)
+
+
+def _break_ptrs(rng, d, code):
+    """Break one PT-RS rule; d must be a valid CP-OFDM descriptor, or a DFT-s-OFDM one for
+    the rules of that waveform."""
+    if code == ERR["PTRS_WAVEFORM"]:
+        if d.dfts:
+            if rng.random() < 0.5:
+                d.ports[rng.randint(0, PTRS_PORTS - 1)]["enable"] = 1
+            else:
+                d.takes[0]["take"] = 1
+        else:
+            d.dfts_ptrs["enable"] = 1
+        return
+    if code in (ERR["PTRS_PATTERN"], ERR["PTRS_ALLOCATION"]):
+        assert d.dfts
+        if code == ERR["PTRS_PATTERN"]:
+            d.dfts_ptrs["groups"], d.dfts_ptrs["samples"] = rng.choice(
+                [(g, n) for g in range(16) for n in range(16) if (g, n) not in PTRS_PATTERNS])
+        else:
+            row = rng.choice([r for r, prbs in PTRS_PATTERNS.items() if prbs > 1])
+            d.dfts_ptrs["groups"], d.dfts_ptrs["samples"] = row
+            d.prb_count = rng.randint(1, PTRS_PATTERNS[row] - 1)
+        d.dfts_ptrs["enable"] = 1
+        return
+    if code == ERR["PTRS_TIME_DENSITY"] and d.dfts:
+        d.dfts_ptrs["enable"] = 1
+        d.dfts_ptrs["time_density"] = rng.choice((0, 3, 4, 5, 6, 7))
+        return
+    assert not d.dfts
+    if not 1 <= d.num_layers <= LAYERS:
+        # a lower rule is broken already
+        d.ports[0]["enable"] = 1
+        return
+    if not any(p["enable"] for p in d.ports):
+        add_ptrs(rng, d, check=False)
+    slots = [n for n in range(PTRS_PORTS) if d.ports[n]["enable"]]
+    port = d.ports[rng.choice(slots)]
+    if code == ERR["PTRS_PORT_LAYER"]:
+        if d.num_layers == LAYERS:
+            d.num_layers = rng.randint(1, LAYERS - 1)
+            d.num_antennas = max(d.num_antennas, d.num_layers)
+            for slot in slots:
+                if d.ports[slot]["layer"] < d.num_layers:
+                    d.ports[slot]["enable"] = 0
+            port = d.ports[slots[0]]
+            port["enable"] = 1
+            # a port of a layer at or past num_layers keeps its other fields
+            port["layer"] = rng.randint(d.num_layers, LAYERS - 1)
+            for take in d.takes:
+                take["take"] = 0
+        else:
+            port["layer"] = rng.randint(d.num_layers, LAYERS - 1)
+    elif code == ERR["PTRS_PORT_SHARED"]:
+        other = d.ports[rng.choice([n for n in range(PTRS_PORTS) if d.ports[n] is not port])]
+        other.update(port)
+        other["re_offset"] = rng.getrandbits(4)
+    elif code == ERR["PTRS_FREQ_DENSITY"]:
+        port["freq_density"] = rng.choice((0, 1, 3, 5, 6, 7))
+    elif code == ERR["PTRS_TIME_DENSITY"]:
+        port["time_density"] = rng.choice((0, 3, 5, 6, 7))
+    elif code == ERR["PTRS_RB_OFFSET"]:
+        port["rb_offset"] = rng.randint(rb_limit(d.prb_count, port["freq_density"]), 7)
+    elif code == ERR["PTRS_RE_OFFSET"]:
+        port["re_offset"] = rng.choice([k for k in range(16)
+                                        if k not in dmrs_subcarriers(d, port["layer"])])
+    elif code == ERR["PTRS_RE_SHARED"]:
+        stream = d.layers[port["layer"]]["stream"]
+        mates = [i for i in range(d.num_layers)
+                 if d.layers[i]["stream"] == stream and i != port["layer"]]
+        if not mates:
+            # a second layer of the stream, so that two ports can share it
+            d.num_layers = max(d.num_layers, 2)
+            d.num_antennas = max(d.num_antennas, d.num_layers)
+            d.grid_base = [base & ~3 for base in d.grid_base]
+            mate = 1 if port["layer"] != 1 else 0
+            d.layers[mate].update(stream=stream, qm=d.layers[port["layer"]]["qm"],
+                                  cdm_group=d.layers[port["layer"]]["cdm_group"],
+                                  delta=d.layers[port["layer"]]["delta"])
+            mates = [mate]
+        mate = rng.choice(mates)
+        for slot in range(PTRS_PORTS):
+            if d.ports[slot] is not port and d.ports[slot]["layer"] == mate:
+                d.ports[slot]["enable"] = 0
+        d.layers[mate]["delta"] = d.layers[port["layer"]]["delta"]
+        d.layers[mate]["cdm_group"] = d.layers[port["layer"]]["cdm_group"]
+        other = d.ports[rng.choice([n for n in range(PTRS_PORTS) if d.ports[n] is not port])]
+        other.update(port)
+        other["layer"] = mate
+    elif code == ERR["PTRS_TAKE"]:
+        i = rng.randint(0, d.num_layers - 1)
+        disabled = [n for n in range(PTRS_PORTS) if not d.ports[n]["enable"]]
+        foreign = [n for n in slots
+                   if d.layers[d.ports[n]["layer"]]["stream"] != d.layers[i]["stream"]]
+        choice = foreign if foreign and (not disabled or rng.random() < 0.5) else disabled
+        if not choice:
+            choice = [slots[0]]
+            d.ports[slots[0]]["enable"] = 0
+        d.takes[i].update(take=1, port=rng.choice(choice))
 
 
 # one change per rule, each breaking exactly that rule on a valid descriptor
@@ -497,6 +816,8 @@ def _break(rng, d, code):
     elif code == ERR["LLR_ALIGN"]:
         streams = enabled_streams(d) or [0]
         d.llr_base[rng.choice(streams)] |= rng.randint(1, 31)
+    elif code >= ERR["PTRS_WAVEFORM"]:
+        _break_ptrs(rng, d, code)
 
 
 def vectors(seed, count):
@@ -520,14 +841,16 @@ def vectors(seed, count):
     # every rule alone, then with a lower rule broken too
     for code in range(1, len(ERRORS)):
         for _ in range(12):
-            d = valid_desc(rng)
+            d = base_for(rng, code)
             _break(rng, d, code)
             out.append(d)
         for _ in range(4):
-            d = valid_desc(rng)
+            d = base_for(rng, code)
             _break(rng, d, code)
-            _break(rng, d, rng.randint(1, code))
+            _break(rng, d, lower_code(rng, d, code))
             out.append(d)
+
+    out += ptrs_vectors(rng)
 
     # random: valid, broken in places, or fully random fields
     while len(out) < count:
@@ -535,10 +858,194 @@ def vectors(seed, count):
         if kind < 0.1:
             d = Desc(rng)
         else:
-            d = valid_desc(rng)
+            if kind < 0.3:
+                d = valid_ptrs_desc(rng)
+            elif kind < 0.38:
+                d = valid_dfts_ptrs_desc(rng)
+            else:
+                d = valid_desc(rng)
             for _ in range(rng.choice([0, 0, 1, 1, 2, 3])):
-                _break(rng, d, rng.randint(1, len(ERRORS) - 1))
+                _break(rng, d, lower_code(rng, d, len(ERRORS) - 1))
         out.append(d)
+    return out
+
+
+CP_PTRS_CODES = range(ERR["PTRS_PORT_LAYER"], ERR["PTRS_TAKE"] + 1)
+DFTS_PTRS_CODES = (ERR["PTRS_PATTERN"], ERR["PTRS_ALLOCATION"])
+
+
+def compatible(d, code):
+    if code in CP_PTRS_CODES and code != ERR["PTRS_TIME_DENSITY"]:
+        return not d.dfts
+    if code in DFTS_PTRS_CODES:
+        return bool(d.dfts)
+    return True
+
+
+def base_for(rng, code):
+    """A valid descriptor on which the rule of this code can be broken."""
+    if code in DFTS_PTRS_CODES:
+        return valid_dfts_ptrs_desc(rng)
+    if code in CP_PTRS_CODES:
+        if code == ERR["PTRS_TIME_DENSITY"] and rng.random() < 0.3:
+            return valid_dfts_ptrs_desc(rng)
+        return valid_ptrs_desc(rng)
+    if code == ERR["PTRS_WAVEFORM"]:
+        return valid_desc(rng) if rng.random() < 0.5 else valid_ptrs_desc(rng)
+    return valid_desc(rng)
+
+
+def lower_code(rng, d, code):
+    while True:
+        lower = rng.randint(1, code)
+        if compatible(d, lower):
+            return lower
+
+
+def with_prbs(rng, d, prbs):
+    d.prb_count = prbs
+    d.prb_start = rng.randint(0, CARRIER_PRBS - prbs)
+    return d
+
+
+def ptrs_vectors(rng):
+    """Directed PT-RS cases: limits of every rule, and valid jobs of each layout."""
+    out = []
+
+    # k_ref^RB at and past its limit
+    for prbs in (1, 2, 3, 273):
+        if prbs > MAX_PRBS:
+            continue
+        for k in (2, 4):
+            for past in (0, 1):
+                for _ in range(2):
+                    d = add_ptrs(rng, with_prbs(rng, valid_desc(rng, dfts=0), prbs), ports=1,
+                                 freq_density=k)
+                    port = next(p for p in d.ports if p["enable"])
+                    port["rb_offset"] = rb_limit(prbs, k) - 1 + past
+                    out.append(d)
+
+    # every k_ref^RE at each Delta of both configuration types
+    for type2 in (0, 1):
+        for group in range(3 if type2 else 2):
+            for k in range(16):
+                while True:
+                    d = valid_desc(rng, dfts=0)
+                    d.dmrs_type2 = type2
+                    d.cdm_no_data = rng.randint(group + 1, 3 if type2 else 2)
+                    for i in range(LAYERS):
+                        d.layers[i].update(cdm_group=group, delta=(2 if type2 else 1) * group)
+                    if validate(d) == 0:
+                        break
+                add_ptrs(rng, d, ports=1)
+                next(p for p in d.ports if p["enable"])["re_offset"] = k
+                out.append(d)
+
+    # ports on the last layer, at num_layers and above it
+    for layers in range(1, LAYERS + 1):
+        for layer in range(layers - 1, LAYERS):
+            d = valid_desc(rng, dfts=0)
+            d.num_layers = layers
+            d.num_antennas = rng.randint(layers, ANTENNAS)
+            d.grid_base = [base & ~3 for base in d.grid_base]
+            qm = rng.choice((2, 4, 6, 8))
+            for i in range(LAYERS):
+                d.layers[i].update(stream=0, qm=qm, cdm_group=0, delta=0)
+            if validate(d) != 0:
+                continue
+            add_ptrs(rng, d, ports=1)
+            next(p for p in d.ports if p["enable"])["layer"] = layer
+            out.append(d)
+
+    # one k_ref^RE for two ports, of one stream and of two streams
+    for shared_stream in (0, 1):
+        for _ in range(6):
+            while True:
+                d = valid_desc(rng, dfts=0)
+                if d.num_antennas < 2:
+                    continue
+                d.num_layers = rng.randint(2, d.num_antennas)
+                qm = rng.choice((2, 4, 6, 8))
+                for i in range(LAYERS):
+                    d.layers[i].update(stream=0 if shared_stream else i, qm=qm, cdm_group=0,
+                                       delta=0)
+                if validate(d) == 0:
+                    break
+            add_ptrs(rng, d, ports=1)
+            first = next(p for p in d.ports if p["enable"])
+            other = next(p for p in d.ports if not p["enable"])
+            other.update(first)
+            other["layer"] = rng.choice([i for i in range(d.num_layers) if i != first["layer"]])
+            for take in d.takes:
+                take["take"] = 0
+            out.append(d)
+
+    # takes of a disabled port and of a port of another stream
+    for foreign in (0, 1):
+        for _ in range(6):
+            d = valid_ptrs_desc(rng)
+            ports = [n for n in range(PTRS_PORTS) if d.ports[n]["enable"]]
+            i = rng.randint(0, d.num_layers - 1)
+            if foreign:
+                others = [n for n in ports if d.layers[d.ports[n]["layer"]]["stream"]
+                          != d.layers[i]["stream"]]
+                if not others:
+                    continue
+                d.takes[i].update(take=1, port=rng.choice(others))
+            else:
+                d.takes[i].update(take=1, port=rng.choice(
+                    [n for n in range(PTRS_PORTS) if n not in ports]))
+            out.append(d)
+
+    # fields of the other waveform, both ways
+    for _ in range(4):
+        d = valid_dfts_ptrs_desc(rng)
+        d.ports[rng.randint(0, PTRS_PORTS - 1)]["enable"] = 1
+        out.append(d)
+        d = valid_desc(rng, dfts=1)
+        if d.dfts:
+            d.takes[0]["take"] = 1
+            out.append(d)
+        d = valid_ptrs_desc(rng)
+        d.dfts_ptrs["enable"] = 1
+        out.append(d)
+
+    # every (N_group, N_samp) outside the table, and each row at and below its PRBs
+    for groups in range(16):
+        for samples in range(16):
+            if (groups, samples) not in PTRS_PATTERNS:
+                d = valid_dfts_ptrs_desc(rng)
+                d.dfts_ptrs.update(groups=groups, samples=samples)
+                out.append(d)
+    for row, prbs in PTRS_PATTERNS.items():
+        for count in (prbs, prbs - 1):
+            d = valid_dfts_ptrs_desc(rng)
+            d.dfts_ptrs["groups"], d.dfts_ptrs["samples"] = row
+            with_prbs(rng, d, count)
+            out.append(d)
+
+    # valid jobs: each L on dmrs at 2, 5, 8, 11 and at 2, 11, double symbol, mapping
+    # types A and B, and data in dmrs symbols
+    layouts = (
+        dict(double=0, type_b=0, additional=3, duration=14, pos3=0),
+        dict(double=0, type_b=0, additional=1, duration=14, pos3=0),
+        dict(double=1, type_b=0),
+        dict(double=1, type_b=1),
+        dict(double=0, type_b=1),
+        dict(double=0, type_b=0),
+    )
+    for layout in layouts:
+        for time_density in (1, 2, 4):
+            for _ in range(4):
+                d = valid_desc(rng, dfts=0, **layout)
+                if rng.random() < 0.5:
+                    d.cdm_no_data = 1
+                    for i in range(LAYERS):
+                        d.layers[i].update(cdm_group=0, delta=0)
+                out.append(add_ptrs(rng, d, time_density=time_density))
+    for _ in range(40):
+        out.append(valid_ptrs_desc(rng))
+        out.append(valid_dfts_ptrs_desc(rng))
     return out
 
 
@@ -575,6 +1082,108 @@ def check_coverage(descs, results):
             r["error"] == ERR["PRB_RANGE"] and d.prb_count > MAX_PRBS
             and d.prb_start + d.prb_count <= CARRIER_PRBS for d, r in zip(descs, results)):
         missing.append("a PRB count above MaxPrbs inside the carrier")
+    missing += check_ptrs_coverage(descs, results)
+    return missing
+
+
+def check_ptrs_coverage(descs, results):
+    missing = []
+    pairs = list(zip(descs, results))
+
+    def valid_ptrs(d, r):
+        return r["error"] == 0 and r["ptrs"]["ptrs"]
+
+    def seen(name, hits):
+        if not any(hits):
+            missing.append(name)
+
+    for time_density in (1, 2, 4):
+        seen(f"valid PT-RS job with L {time_density}", (valid_ptrs(d, r) and any(p["enable"] and p["time_density"] == time_density
+                                      for p in d.ports) for d, r in pairs))
+    for k in (2, 4):
+        seen(f"valid PT-RS job with K {k}", (valid_ptrs(d, r) and any(p["enable"] and p["freq_density"] == k for p in d.ports)
+             for d, r in pairs))
+    for starts in ([2, 5, 8, 11], [2, 11]):
+        for time_density in (1, 2, 4):
+            seen(f"valid PT-RS job with L {time_density} on DMRS at {starts}", (valid_ptrs(d, r) and positions(d) == starts and not d.double_symbol
+                 and any(p["enable"] and p["time_density"] == time_density for p in d.ports)
+                 for d, r in pairs))
+    seen("valid PT-RS job with double-symbol DMRS", (valid_ptrs(d, r) and d.double_symbol for d, r in pairs))
+    for type_b in (0, 1):
+        seen(f"valid PT-RS job of mapping type {'AB'[type_b]}", (valid_ptrs(d, r) and d.mapping_type_b == type_b for d, r in pairs))
+    seen("valid PT-RS job with data in DMRS symbols", (valid_ptrs(d, r) and dmrs_data_res(d) > 0 for d, r in pairs))
+    seen("valid PT-RS job of four ports", (valid_ptrs(d, r) and sum(p["enable"] for p in d.ports) == 4 for d, r in pairs))
+    seen("valid PT-RS job with a symbol before the first DMRS symbol", (valid_ptrs(d, r) and r["ptrs"]["symbols"] & ((1 << positions(d)[0]) - 1)
+         for d, r in pairs))
+    seen("valid PT-RS job whose streams differ in their byte counts", (valid_ptrs(d, r) and len({r["stream_bytes"][st] / sum(
+             d.layers[i]["qm"] for i in enabled_layers(d) if d.layers[i]["stream"] == st)
+             for st in enabled_streams(d)}) > 1 for d, r in pairs))
+    seen("valid DFT-s-OFDM PT-RS job", (r["error"] == 0 and r["ptrs"]["dfts"]["enable"]
+         for d, r in pairs))
+
+    for prbs in (1, 2, 3, 273):
+        if prbs > MAX_PRBS:
+            continue
+        for k in (2, 4):
+            limit = rb_limit(prbs, k)
+            for offset, code in ((limit - 1, 0), (limit, ERR["PTRS_RB_OFFSET"])):
+                seen(f"k_ref^RB {offset} at N_RB {prbs}, K {k}, code {code}", (r["error"] == code and d.prb_count == prbs and d.ports[n]["enable"]
+                     and d.ports[n]["freq_density"] == k and d.ports[n]["rb_offset"] == offset
+                     for d, r in pairs for n in range(PTRS_PORTS)))
+    for type2 in (0, 1):
+        for delta in ((0, 2, 4) if type2 else (0, 1)):
+            for k in range(16):
+                code = 0 if k in [j for j in range(SUBCARRIERS)
+                                  if (j - delta in (0, 1, 6, 7) if type2
+                                      else (j - delta) % 2 == 0)] else ERR["PTRS_RE_OFFSET"]
+                seen(f"k_ref^RE {k} at type {type2 + 1} Delta {delta}, code {code}", (r["error"] == code and d.dmrs_type2 == type2 and d.ports[n]["enable"]
+                     and d.ports[n]["re_offset"] == k
+                     and d.layers[d.ports[n]["layer"]]["delta"] == delta
+                     for d, r in pairs for n in range(PTRS_PORTS)))
+    for layers in range(1, LAYERS):
+        seen(f"port on layer num_layers with {layers} layers", (r["error"] == ERR["PTRS_PORT_LAYER"] and d.num_layers == layers
+             and any(p["enable"] and p["layer"] == layers for p in d.ports) for d, r in pairs))
+        seen(f"port on the last of {layers} layers", (r["error"] == 0 and d.num_layers == layers
+             and any(p["enable"] and p["layer"] == layers - 1 for p in d.ports)
+             for d, r in pairs))
+
+    def shared_re(d, same_stream):
+        ports = [p for p in d.ports if p["enable"]]
+        return any(a["re_offset"] == b["re_offset"] and a["layer"] != b["layer"]
+                   and (d.layers[a["layer"]]["stream"] == d.layers[b["layer"]]["stream"])
+                   == same_stream for n, a in enumerate(ports) for b in ports[n + 1:])
+
+    seen("one k_ref^RE in two streams, valid", (r["error"] == 0 and shared_re(d, False)
+         for d, r in pairs))
+    seen("one k_ref^RE in one stream", (r["error"] == ERR["PTRS_RE_SHARED"] and shared_re(d, True)
+         for d, r in pairs))
+    seen("take of a disabled port", (r["error"] == ERR["PTRS_TAKE"] and any(
+        d.takes[i]["take"] and not d.ports[d.takes[i]["port"]]["enable"]
+        for i in enabled_layers(d)) for d, r in pairs))
+    seen("take of a port of another stream", (r["error"] == ERR["PTRS_TAKE"] and any(
+        d.takes[i]["take"] and d.ports[d.takes[i]["port"]]["enable"]
+        and d.layers[d.ports[d.takes[i]["port"]]["layer"]]["stream"] != d.layers[i]["stream"]
+        for i in enabled_layers(d)) for d, r in pairs))
+    seen("CP-OFDM port in a DFT-s-OFDM job", (r["error"] == ERR["PTRS_WAVEFORM"] and d.dfts
+         and any(p["enable"] for p in d.ports) for d, r in pairs))
+    seen("take in a DFT-s-OFDM job", (r["error"] == ERR["PTRS_WAVEFORM"] and d.dfts
+         and not any(p["enable"] for p in d.ports) for d, r in pairs))
+    seen("DFT-s-OFDM PT-RS in a CP-OFDM job", (r["error"] == ERR["PTRS_WAVEFORM"] and not d.dfts
+         for d, r in pairs))
+    seen("DFT-s-OFDM L of 4", (r["error"] == ERR["PTRS_TIME_DENSITY"] and d.dfts
+         and d.dfts_ptrs["time_density"] == 4 for d, r in pairs))
+    for groups in range(16):
+        for samples in range(16):
+            if (groups, samples) in PTRS_PATTERNS:
+                continue
+            seen(f"pattern ({groups}, {samples})", (r["error"] == ERR["PTRS_PATTERN"] and d.dfts_ptrs["groups"] == groups
+                 and d.dfts_ptrs["samples"] == samples for d, r in pairs))
+    for row, prbs in PTRS_PATTERNS.items():
+        for count, code in ((prbs, 0),
+                            (prbs - 1, ERR["PTRS_ALLOCATION"] if prbs > 1 else ERR["PRB_RANGE"])):
+            seen(f"pattern {row} on {count} PRBs, code {code}", (r["error"] == code and d.dfts and d.dfts_ptrs["enable"]
+                 and (d.dfts_ptrs["groups"], d.dfts_ptrs["samples"]) == row
+                 and d.prb_count == count for d, r in pairs))
     return missing
 
 

@@ -15,9 +15,10 @@ module tb_ckd_cmd_decode
       MaxWrites: CfgDefault.MaxWrites
   };
 
-  localparam int unsigned DescValues = 27 + 9 * MaxLayers + MaxAntennas + MaxStreams + 1;
+  localparam int unsigned DescValues = 27 + 9 * MaxLayers + MaxAntennas + MaxStreams + 1 +
+      6 * MaxPtrsPorts + 2 * MaxLayers + 5 + 1;
   localparam int unsigned ExpectValues = 4 + MaxStreams + 1 + 2 * MaxPositions + 1 +
-      4 * SymbolsPerSlot;
+      4 * SymbolsPerSlot + 2 + 9 * MaxPtrsPorts + 1 + 2 * MaxLayers + 6;
   localparam int unsigned Values = DescValues + ExpectValues;
   localparam int unsigned MaxGap = 3;
 
@@ -26,6 +27,7 @@ module tb_ckd_cmd_decode
     ring_index_t ring_index;
     job_t job;
     error_e error;
+    bit ptrs_checked;
     int unsigned index;
     longint unsigned cycle;
   } vector_t;
@@ -62,6 +64,9 @@ module tb_ckd_cmd_decode
   int unsigned errors = 0;
   int unsigned checked = 0;
   int unsigned error_seen[int];
+  int unsigned latency_seen[int];
+  int unsigned unchecked = 0;
+  int unsigned ptrs_checked = 0;
 
   function automatic desc_t random_desc();
     desc_t desc;
@@ -125,6 +130,24 @@ module tb_ckd_cmd_decode
       d.llr_base[stream] = value[at++];
     end
     vector.ring_index = ring_index_t'(value[at++]);
+    for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+      d.ptrs_port[port].enable = 1'(value[at++]);
+      d.ptrs_port[port].layer = 2'(value[at++]);
+      d.ptrs_port[port].freq_density = 3'(value[at++]);
+      d.ptrs_port[port].time_density = 3'(value[at++]);
+      d.ptrs_port[port].re_offset = 4'(value[at++]);
+      d.ptrs_port[port].rb_offset = 3'(value[at++]);
+    end
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      d.ptrs_take[layer].take = 1'(value[at++]);
+      d.ptrs_take[layer].port = ptrs_port_t'(value[at++]);
+    end
+    d.ptrs_dfts.enable = 1'(value[at++]);
+    d.ptrs_dfts.groups = 4'(value[at++]);
+    d.ptrs_dfts.samples = 4'(value[at++]);
+    d.ptrs_dfts.time_density = 3'(value[at++]);
+    d.ptrs_dfts.cover_index = 2'(value[at++]);
+    d.ptrs_nid = 16'(value[at++]);
 
     // plain copies
     j = '0;
@@ -190,6 +213,32 @@ module tb_ckd_cmd_decode
       j.symbol_map[symbol].second = 1'(value[at++]);
       j.symbol_map[symbol].position = position_t'(value[at++]);
     end
+    vector.ptrs_checked = 1'(value[at++]);
+    j.ptrs = 1'(value[at++]);
+    for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+      j.ptrs_port[port].enable = 1'(value[at++]);
+      j.ptrs_port[port].layer = 2'(value[at++]);
+      j.ptrs_port[port].stream = 2'(value[at++]);
+      j.ptrs_port[port].own_layers = MaxLayers'(value[at++]);
+      j.ptrs_port[port].density4 = 1'(value[at++]);
+      j.ptrs_port[port].re_offset = 4'(value[at++]);
+      j.ptrs_port[port].rb_offset = 2'(value[at++]);
+      j.ptrs_port[port].prbs = prb_t'(value[at++]);
+      j.ptrs_port[port].symbols = symbol_mask_t'(value[at++]);
+    end
+    j.ptrs_symbols = symbol_mask_t'(value[at++]);
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      j.ptrs_take[layer] = 1'(value[at++]);
+    end
+    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      j.ptrs_take_port[layer] = ptrs_port_t'(value[at++]);
+    end
+    j.ptrs_dfts.enable = 1'(value[at++]);
+    j.ptrs_dfts.groups = 4'(value[at++]);
+    j.ptrs_dfts.samples = 3'(value[at++]);
+    j.ptrs_dfts.cover_index = 2'(value[at++]);
+    j.ptrs_dfts.nid = 16'(value[at++]);
+    j.ptrs_dfts.symbols = symbol_mask_t'(value[at++]);
     if (at != Values) $fatal(1, "vector layout mismatch: %0d values used of %0d", at, Values);
 
     vector.desc  = d;
@@ -230,10 +279,45 @@ module tb_ckd_cmd_decode
   /* verilator lint_off WIDTHEXPAND */
   task automatic compare(input vector_t vector);
     job_t j;
+    int unsigned latency;
     j = vector.job;
 
-    if (cycle - vector.cycle != longint'(u_dut.DecodeLatency)) begin
-      mismatch(vector, "latency", cycle - vector.cycle, u_dut.DecodeLatency);
+    // a cp-ofdm job with a pt-rs port takes the longer path, every other job the old one
+    latency = j.ptrs ? u_dut.PtrsDecodeLatency : u_dut.DecodeLatency;
+    if (cycle - vector.cycle != longint'(latency)) begin
+      mismatch(vector, "latency", cycle - vector.cycle, latency);
+    end
+    latency_seen[latency]++;
+
+    // An invalid descriptor with a pt-rs field leaves the decoded pt-rs fields and the
+    // byte counts open, because its record carries neither, so they are not compared.
+    if (!vector.ptrs_checked) begin
+      j.stream_bytes = job_out.stream_bytes;
+      j.ptrs_port = job_out.ptrs_port;
+      j.ptrs_symbols = job_out.ptrs_symbols;
+      j.ptrs_dfts = job_out.ptrs_dfts;
+      unchecked++;
+    end else if (j.ptrs || j.ptrs_dfts.enable) begin
+      ptrs_checked++;
+    end
+    if (job_out.ptrs != j.ptrs) mismatch(vector, "ptrs", job_out.ptrs, j.ptrs);
+    for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+      if (job_out.ptrs_port[port] != j.ptrs_port[port]) begin
+        mismatch(vector, $sformatf("ptrs_port[%0d]", port), 64'(job_out.ptrs_port[port]),
+                 64'(j.ptrs_port[port]));
+      end
+    end
+    if (job_out.ptrs_symbols != j.ptrs_symbols) begin
+      mismatch(vector, "ptrs_symbols", job_out.ptrs_symbols, j.ptrs_symbols);
+    end
+    if (job_out.ptrs_take != j.ptrs_take) begin
+      mismatch(vector, "ptrs_take", job_out.ptrs_take, j.ptrs_take);
+    end
+    if (job_out.ptrs_take_port != j.ptrs_take_port) begin
+      mismatch(vector, "ptrs_take_port", job_out.ptrs_take_port, j.ptrs_take_port);
+    end
+    if (job_out.ptrs_dfts != j.ptrs_dfts) begin
+      mismatch(vector, "ptrs_dfts", 64'(job_out.ptrs_dfts), 64'(j.ptrs_dfts));
     end
     if (error_out != vector.error) mismatch(vector, "error", error_out, vector.error);
     error_seen[int'(error_out)]++;
@@ -464,7 +548,7 @@ module tb_ckd_cmd_decode
       // descriptors one at a time, some with gaps between them
       if ($urandom_range(3) == 0) idle($urandom_range(MaxGap, 1));
     end
-    idle(u_dut.DecodeLatency + 2);
+    idle(u_dut.PtrsDecodeLatency + 2);
 
     if (pending.size() != 0) begin
       errors++;
@@ -474,19 +558,29 @@ module tb_ckd_cmd_decode
       errors++;
       $display("checked %0d of %0d vectors, %0d lost in reset", checked, total, lost);
     end
-    for (int code = 0; code <= 16; code++) begin
+    for (int code = 0; code <= int'(ErrPtrsAllocation); code++) begin
       if (!error_seen.exists(code)) begin
         errors++;
         $display("error code %0d never produced", code);
       end
     end
 
+    if (!latency_seen.exists(
+            u_dut.DecodeLatency
+        ) || !latency_seen.exists(
+            u_dut.PtrsDecodeLatency
+        )) begin
+      errors++;
+      $display("a decode latency never seen");
+    end
     if (errors != 0) begin
       $display("FAIL: %0d mismatches in %0d vectors", errors, checked);
       $fatal(1);
     end
-    $display("PASS: %0d vectors, %0d lost in reset, latency %0d", checked, lost,
-             u_dut.DecodeLatency);
+    $display("PASS: %0d vectors, %0d lost in reset, latency %0d (%0d with pt-rs)", checked, lost,
+             u_dut.DecodeLatency, u_dut.PtrsDecodeLatency);
+    $display("pt-rs fields of %0d valid pt-rs jobs checked, of %0d invalid ones left open",
+             ptrs_checked, unchecked);
     $finish;
   end
 
