@@ -246,6 +246,58 @@ module ckd_cmd_seq
     end
   end
 
+  // PT-RS commands, in increasing symbol order on both streams. Before the data gather of
+  // symbol l every PT-RS symbol up to need(l) is issued, need(l) being the latest over the
+  // ports of the earliest PT-RS symbol of the port at or after l in l's segment.
+  symbol_mask_t ptrs_issued_q;
+  symbol_mask_t ptrs_pending;
+  symbol_mask_t ptrs_needed;
+  symbol_mask_t ptrs_next;
+  logic [SymbolWidth-1:0] ptrs_symbol;
+  logic ptrs_now;
+
+  assign ptrs_pending = job_view.ptrs ? (job_view.ptrs_symbols & ~ptrs_issued_q) : '0;
+
+  always_comb begin
+    symbol_mask_t segment_ahead;
+    for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
+      segment_ahead[symbol] = (SymbolWidth'(symbol) >= data_symbol) &&
+          (job_view.symbol_map[symbol].position == job_view.symbol_map[data_symbol].position);
+    end
+    ptrs_needed = '0;
+    for (int unsigned port = 0; port < MaxPtrsPorts; port++) begin
+      symbol_mask_t ahead;
+      ahead = job_view.ptrs_port[port].symbols & segment_ahead;
+      // every bit up to the lowest one of ahead
+      if (ahead != '0) begin
+        ptrs_needed |= ahead ^ (ahead - 1'b1);
+      end
+    end
+  end
+
+  // lowest pending symbol
+  assign ptrs_next = ptrs_pending & (~ptrs_pending + 1'b1);
+
+  always_comb begin
+    ptrs_symbol = '0;
+    for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
+      if (ptrs_next[symbol]) begin
+        ptrs_symbol = SymbolWidth'(symbol);
+      end
+    end
+  end
+
+  assign ptrs_now = (gather_pass_q == PassData) && ((ptrs_pending & ptrs_needed) != '0);
+
+  function automatic gather_cmd_t ptrs_command(input logic [SymbolWidth-1:0] symbol);
+    gather_cmd_t command;
+    command = '0;
+    command.pass = PassPtrs;
+    command.symbol = symbol;
+    command.position = job_view.symbol_map[symbol].position;
+    return command;
+  endfunction
+
   gather_cmd_t gather_next;
   logic pilot_last;
   logic est_done_q;
@@ -263,8 +315,31 @@ module ckd_cmd_seq
       (est_done_q || (gather_pass_q != PassData));
   assign pilot_load = issuing && !pilot_done_q && (!pilot_valid_q || pilot_cmd_ready_i);
 
+  // a PT-RS pilot command follows the gather of its symbol
+  symbol_mask_t pilot_ptrs_issued_q;
+  symbol_mask_t pilot_ptrs_pending;
+  symbol_mask_t pilot_ptrs_next;
+  logic [SymbolWidth-1:0] pilot_ptrs_symbol;
+  logic pilot_ptrs_load;
+
+  assign pilot_ptrs_pending = ptrs_issued_q & ~pilot_ptrs_issued_q;
+  assign pilot_ptrs_next = pilot_ptrs_pending & (~pilot_ptrs_pending + 1'b1);
+  assign pilot_ptrs_load = issuing && pilot_done_q && (pilot_ptrs_pending != '0) &&
+      (!pilot_valid_q || pilot_cmd_ready_i);
+
   always_comb begin
-    if (gather_pass_q == PassData) begin
+    pilot_ptrs_symbol = '0;
+    for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
+      if (pilot_ptrs_next[symbol]) begin
+        pilot_ptrs_symbol = SymbolWidth'(symbol);
+      end
+    end
+  end
+
+  always_comb begin
+    if (ptrs_now) begin
+      gather_next = ptrs_command(ptrs_symbol);
+    end else if (gather_pass_q == PassData) begin
       gather_next = '0;
       gather_next.pass = PassData;
       gather_next.symbol = data_symbol;
@@ -279,31 +354,39 @@ module ckd_cmd_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gather_valid_q <= 1'b0;
-      gather_pass_q  <= PassEst1;
+      gather_pass_q <= PassEst1;
       gather_index_q <= '0;
-      gather_done_q  <= 1'b1;
-      pilot_valid_q  <= 1'b0;
-      pilot_pass_q   <= PassEst1;
-      pilot_index_q  <= '0;
-      pilot_done_q   <= 1'b1;
+      gather_done_q <= 1'b1;
+      pilot_valid_q <= 1'b0;
+      pilot_pass_q <= PassEst1;
+      pilot_index_q <= '0;
+      pilot_done_q <= 1'b1;
+      ptrs_issued_q <= '0;
+      pilot_ptrs_issued_q <= '0;
     end else if (start) begin
-      gather_pass_q  <= PassEst1;
+      gather_pass_q <= PassEst1;
       gather_index_q <= '0;
-      gather_done_q  <= 1'b0;
-      pilot_pass_q   <= PassEst1;
-      pilot_index_q  <= '0;
-      pilot_done_q   <= 1'b0;
+      gather_done_q <= 1'b0;
+      pilot_pass_q <= PassEst1;
+      pilot_index_q <= '0;
+      pilot_done_q <= 1'b0;
+      ptrs_issued_q <= '0;
+      pilot_ptrs_issued_q <= '0;
     end else if (flush_o) begin
       // flush ends the job on both sides, so a command still offered is withdrawn here
       gather_valid_q <= 1'b0;
-      gather_done_q  <= 1'b1;
-      pilot_valid_q  <= 1'b0;
-      pilot_done_q   <= 1'b1;
+      gather_done_q <= 1'b1;
+      pilot_valid_q <= 1'b0;
+      pilot_done_q <= 1'b1;
+      ptrs_issued_q <= '0;
+      pilot_ptrs_issued_q <= '0;
     end else begin
       if (gather_load) begin
         gather_valid_q <= 1'b1;
         if (gather_next.last_of_job) begin
           gather_done_q <= 1'b1;
+        end else if (ptrs_now) begin
+          ptrs_issued_q <= ptrs_issued_q | ptrs_next;
         end else if (gather_pass_q == PassData) begin
           gather_index_q <= data_symbol + 1'b1;
         end else if (gather_next.last_of_pass) begin
@@ -325,6 +408,9 @@ module ckd_cmd_seq
         end else begin
           pilot_index_q <= pilot_index_q + 1'b1;
         end
+      end else if (pilot_ptrs_load) begin
+        pilot_valid_q <= 1'b1;
+        pilot_ptrs_issued_q <= pilot_ptrs_issued_q | pilot_ptrs_next;
       end else if (pilot_cmd_ready_i) begin
         pilot_valid_q <= 1'b0;
       end
@@ -337,6 +423,8 @@ module ckd_cmd_seq
     end
     if (pilot_load) begin
       pilot_q <= estimation_command(pilot_pass_q, pilot_index_q);
+    end else if (pilot_ptrs_load) begin
+      pilot_q <= ptrs_command(pilot_ptrs_symbol);
     end
   end
 
@@ -548,6 +636,12 @@ module ckd_cmd_seq
     job_view.position_time2 = job_q.position_time2;
     job_view.cfo_scale = job_q.cfo_scale;
     job_view.symbol_map = job_q.symbol_map;
+    job_view.ptrs = job_q.ptrs;
+    job_view.ptrs_port = job_q.ptrs_port;
+    job_view.ptrs_symbols = job_q.ptrs_symbols;
+    job_view.ptrs_take = job_q.ptrs_take;
+    job_view.ptrs_take_port = job_q.ptrs_take_port;
+    job_view.ptrs_dfts = job_q.ptrs_dfts;
   end
 
   // decoded job with the coefficients of its bank
@@ -574,10 +668,15 @@ module ckd_cmd_seq
   // for cp-ofdm the pilot commands are the only input of ckd_dmrs, so its gate may close once
   // the last one is taken and the unit is idle; every unit is clocked for the flush
   logic pilots_pending;
+  logic ptrs_pilots_open;
   logic dmrs_window;
 
   assign pilots_pending = !pilot_done_q || pilot_valid_q;
-  assign dmrs_window = (state_q == SeqFlush) || (run_window && (job_view.dfts || pilots_pending));
+  // from the first PT-RS pilot command to the last one
+  assign ptrs_pilots_open = (pilot_ptrs_issued_q != '0) &&
+      (pilot_ptrs_issued_q != job_view.ptrs_symbols);
+  assign dmrs_window = (state_q == SeqFlush) ||
+      (run_window && (job_view.dfts || pilots_pending || ptrs_pilots_open));
 
   // phases of the running job, marked from the streams that end them: the last channel
   // estimate ends estimation and the last segment header ends the solves
@@ -678,6 +777,28 @@ module ckd_cmd_seq
   one_record_per_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_o |-> active_q)
   else $error("ckd_cmd_seq: record completion without a job");
+
+  ptrs_before_last_gather :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gather_valid_o && (gather_o.pass == PassData) && gather_o.last_of_job |-> (ptrs_pending == '0))
+  else $error("ckd_cmd_seq: last data gather with PT-RS commands still to issue");
+
+  ptrs_pilot_after_gather :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pilot_cmd_valid_o && (pilot_cmd_o.pass == PassPtrs) |->
+      ptrs_issued_q[pilot_cmd_o.symbol] && job_view.ptrs_symbols[pilot_cmd_o.symbol])
+  else $error("ckd_cmd_seq: PT-RS pilot command ahead of its gather");
+
+  pilot_into_clocked_dmrs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pilot_cmd_valid_o |-> clk_en_o[UnitDmrs])
+  else $error("ckd_cmd_seq: pilot command while ckd_dmrs is gated");
+
+  // ckd_wgt_seq starts its run on its first clocked edge after a flush, so ckd_wgt must stay
+  // idle, and its gate closed, until the weight window of the running job opens
+  weights_wait_for_estimation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(run_window && est_done_q) |-> unit_idle_i[UnitWgt])
+  else $error("ckd_cmd_seq: ckd_wgt busy outside the weight window of a job");
 `endif
 
 `ifndef SYNTHESIS

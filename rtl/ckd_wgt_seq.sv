@@ -102,7 +102,8 @@ module ckd_wgt_seq
       prb_q <= '0;
       bank_q <= 1'b0;
     end else if (state_q == SeqWait) begin
-      // the unit is clocked only inside a job, so the first edge starts it
+      // The first clocked edge after a flush starts the run. ckd_cmd opens the gate only in
+      // the weight window of a job and asserts that the unit stays idle before it.
       state_q <= (segment_mask == '0) ? SeqDone : SeqRun;
       remaining_q <= segment_mask;
       position_q <= lowest(segment_mask);

@@ -325,16 +325,47 @@ module tb_ckd_cmd;
     end
   endfunction
 
-  // expected gather commands of a valid template job
+  // PT-RS symbols of an enabled port: not dmrs, and a multiple of L from the latest dmrs
+  // symbol before, or from symbol 0 of the template's allocation
+  function automatic void ptrs_symbols_of(input desc_t desc, input int port, output bit mask[14]);
+    int count;
+    int first[4];
+    int width;
+    bit is_dmrs[14];
+    int reference;
+    mask = '{default: 0};
+    if (!desc.ptrs_port[port].enable) return;
+    positions_of(desc, count, first);
+    width   = desc.double_symbol ? 2 : 1;
+    is_dmrs = '{default: 0};
+    for (int p = 0; p < count; p++) begin
+      for (int k = 0; k < width; k++) is_dmrs[first[p]+k] = 1;
+    end
+    reference = 0;
+    for (int s = 0; s < 14; s++) begin
+      if (is_dmrs[s]) begin
+        reference = s;
+      end else if ((s - reference) % int'(desc.ptrs_port[port].time_density) == 0) begin
+        mask[s] = 1;
+      end
+    end
+  endfunction
+
+  // expected gather commands of a valid template job, and its PT-RS pilot commands
   function automatic void expected_commands(input desc_t desc, output gather_cmd_t commands[$],
-                                            output int estimation_count);
+                                            output int estimation_count,
+                                            output gather_cmd_t ptrs_commands[$]);
     int count;
     int first[4];
     int width;
     bit is_dmrs[14];
     int data_symbols[$];
+    int segment[14];
+    bit ptrs_mask[MaxPtrsPorts][14];
+    bit issued[14];
     gather_cmd_t command;
     commands = {};
+    ptrs_commands = {};
     positions_of(desc, count, first);
     width   = desc.double_symbol ? 2 : 1;
     is_dmrs = '{default: 0};
@@ -369,6 +400,41 @@ module tb_ckd_cmd;
           best_distance = distance;
         end
       end
+      segment[data_symbols[i]] = best;
+    end
+    for (int port = 0; port < MaxPtrsPorts; port++) begin
+      ptrs_symbols_of(desc, port, ptrs_mask[port]);
+    end
+    issued = '{default: 0};
+    foreach (data_symbols[i]) begin
+      int best;
+      int need;
+      best = segment[data_symbols[i]];
+      // PT-RS commands up to the latest, over the ports, of each port's first PT-RS symbol at
+      // or after this one in its segment
+      need = -1;
+      for (int port = 0; port < MaxPtrsPorts; port++) begin
+        for (int t = data_symbols[i]; t < 14; t++) begin
+          if (ptrs_mask[port][t] && segment[t] == best) begin
+            if (t > need) need = t;
+            break;
+          end
+        end
+      end
+      for (int t = 0; t <= need; t++) begin
+        bit any_port;
+        any_port = 0;
+        for (int port = 0; port < MaxPtrsPorts; port++) any_port |= ptrs_mask[port][t];
+        if (any_port && !issued[t]) begin
+          issued[t] = 1;
+          command = '0;
+          command.pass = PassPtrs;
+          command.symbol = 4'(t);
+          command.position = 2'(segment[t]);
+          commands.push_back(command);
+          ptrs_commands.push_back(command);
+        end
+      end
       command = '0;
       command.pass = PassData;
       command.symbol = 4'(data_symbols[i]);
@@ -379,13 +445,37 @@ module tb_ckd_cmd;
     end
   endfunction
 
-  function automatic logic [31:0] expected_bytes(input desc_t desc);
+  // data REs of a stream, without the PT-RS REs of its own ports, times its layers' bits
+  function automatic logic [31:0] expected_bytes(input desc_t desc, input int stream = 0);
     int count;
-    int first [4];
+    int first[4];
     int width;
+    int res;
+    int bits;
+    bit ptrs_mask[14];
     positions_of(desc, count, first);
     width = desc.double_symbol ? 2 : 1;
-    return 32'((14 - count * width) * 12 * int'(desc.prb_count) * int'(desc.layer[0].qm));
+    res   = (14 - count * width) * 12 * int'(desc.prb_count);
+    for (int port = 0; port < MaxPtrsPorts; port++) begin
+      if (desc.ptrs_port[port].enable &&
+          int'(desc.layer[desc.ptrs_port[port].layer].stream) == stream) begin
+        ptrs_symbols_of(desc, port, ptrs_mask);
+        foreach (ptrs_mask[s]) begin
+          for (
+              int n = int'(desc.ptrs_port[port].rb_offset);
+              n < int'(desc.prb_count);
+              n += int'(desc.ptrs_port[port].freq_density)
+          ) begin
+            res -= int'(ptrs_mask[s]);
+          end
+        end
+      end
+    end
+    bits = 0;
+    for (int layer = 0; layer < int'(desc.num_layers); layer++) begin
+      if (int'(desc.layer[layer].stream) == stream) bits += int'(desc.layer[layer].qm);
+    end
+    return 32'(res * bits);
   endfunction
 
   function automatic report_t random_report();
@@ -435,8 +525,12 @@ module tb_ckd_cmd;
     entry.llr_bytes = '0;
     entry.report = '0;
     if (status == StatusOk) begin
-      entry.llr_bytes[0] = expected_bytes(desc);
-      entry.report.layer[0] = behaviour[desc.tag].report.layer[0];
+      for (int stream = 0; stream < MaxStreams; stream++) begin
+        entry.llr_bytes[stream] = expected_bytes(desc, stream);
+      end
+      for (int layer = 0; layer < int'(desc.num_layers); layer++) begin
+        entry.report.layer[layer] = behaviour[desc.tag].report.layer[layer];
+      end
     end
     return entry;
   endfunction
@@ -483,6 +577,7 @@ module tb_ckd_cmd;
   gather_cmd_t pilots[$];
   bit units_busy = 0;
   bit solvers_idle = 0;
+  bit estimated = 0;
   int dmrs_busy = 0;
   bit tdec_clocked_dfts = 0;
   bit tdec_clocked_cp = 0;
@@ -520,6 +615,8 @@ module tb_ckd_cmd;
       unit_idle[UnitCov]  = 1'b1;
       unit_idle[UnitWgt]  = 1'b1;
     end
+    // ckd_wgt has nothing to do before the last channel estimate
+    if (!estimated) unit_idle[UnitWgt] = 1'b1;
   end
 
   function automatic bit chance();
@@ -644,7 +741,9 @@ module tb_ckd_cmd;
         dmrs_busy--;
       end
       if (pilot_valid && pilot_ready) begin
-        dmrs_busy = 20;
+        // a PT-RS command keeps ckd_dmrs busy for a short while only, so its gate can close
+        // between two of them
+        dmrs_busy = (pilot.pass == PassPtrs) ? $urandom_range(1, 6) : 20;
         `CHECK(clk_en[UnitDmrs], "pilot command while ckd_dmrs is gated")
         `CHECK(pilot.pass != PassData, "pilot command for a data symbol")
         pilots.push_back(pilot);
@@ -727,12 +826,16 @@ module tb_ckd_cmd;
       solvers_idle_in = -1;
       solvers_idle = 0;
       solved_cycles = 0;
+      estimated = 0;
     end else begin
       est_done   <= 1'b0;
       solve_done <= 1'b0;
 
+      if (est_done) estimated = 1;
+
       // solve gates closed until the job ends
       if (flush || dma_abort) begin
+        estimated = 0;
         est_done_in = -1;
         solve_done_in = -1;
         solvers_idle_in = -1;
@@ -768,7 +871,9 @@ module tb_ckd_cmd;
 
   // every flush ends a job that issued commands; only a complete job is compared in full
   gather_cmd_t last_commands[$];
+  gather_cmd_t last_ptrs_commands[$];
   int last_estimation;
+  int unsigned ptrs_jobs_compared = 0;
 
   function automatic void check_commands();
     desc_t desc;
@@ -778,7 +883,7 @@ module tb_ckd_cmd;
       return;
     end
     desc = desc_of_tag[job.tag];
-    expected_commands(desc, last_commands, last_estimation);
+    expected_commands(desc, last_commands, last_estimation, last_ptrs_commands);
     complete = (gathers.size() != 0) && gathers[gathers.size()-1].last_of_job;
     if (complete) begin
       jobs_compared++;
@@ -794,13 +899,20 @@ module tb_ckd_cmd;
       end
     end
     if (complete) begin
-      `CHECK(pilots.size() == last_estimation, $sformatf(
-                                                   "job %0d: %0d pilot commands, expected %0d",
-                                                   job.tag, pilots.size(), last_estimation))
+      `CHECK(pilots.size() == last_estimation + last_ptrs_commands.size(),
+             $sformatf("job %0d: %0d pilot commands, expected %0d", job.tag, pilots.size(),
+                       last_estimation + last_ptrs_commands.size()))
+      if (last_ptrs_commands.size() != 0) ptrs_jobs_compared++;
     end
+    `CHECK(pilots.size() <= last_estimation + last_ptrs_commands.size(),
+           "more pilot commands than the job has")
     foreach (pilots[i]) begin
       if (i < last_estimation) begin
         `CHECK(pilots[i] == last_commands[i], $sformatf("job %0d pilot command %0d", job.tag, i))
+      end else if (i < last_estimation + last_ptrs_commands.size()) begin
+        `CHECK(pilots[i] == last_ptrs_commands[i-last_estimation],
+               $sformatf("job %0d PT-RS pilot command %0d: %p, expected %p", job.tag, i, pilots[i],
+                         last_ptrs_commands[i-last_estimation]))
       end
     end
     gathers.delete();
@@ -862,6 +974,38 @@ module tb_ckd_cmd;
       end
     end else begin
       request_seen = 0;
+    end
+  end
+
+  // ckd_dmrs gate of a CP-OFDM job: open while estimation pilots are outstanding or a pilot
+  // command is offered, from the first PT-RS pilot command taken to the last, and while the
+  // unit is busy; closed otherwise
+  int pilot_totals[logic [31:0]][2];
+  int unsigned dmrs_gate_checks = 0;
+  int unsigned dmrs_gate_closed = 0;
+  int unsigned dmrs_gate_between = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && u_dut.u_seq.run_window && !flush && !job.dfts && desc_of_tag.exists(job.tag)) begin
+      gather_cmd_t commands[$];
+      gather_cmd_t ptrs_commands[$];
+      int estimation;
+      int ptrs_taken;
+      bit open;
+      if (!pilot_totals.exists(job.tag)) begin
+        expected_commands(desc_of_tag[job.tag], commands, estimation, ptrs_commands);
+        pilot_totals[job.tag] = '{estimation, ptrs_commands.size()};
+      end
+      ptrs_taken = pilots.size() - pilot_totals[job.tag][0];
+      open = pilot_valid || (ptrs_taken < 0) ||
+          (ptrs_taken > 0 && ptrs_taken < pilot_totals[job.tag][1]) || (dmrs_busy > 0);
+      `CHECK(clk_en[UnitDmrs] == open,
+             $sformatf("job %0d: ckd_dmrs gate %0d with %0d of %0d+%0d pilot commands taken",
+                       job.tag, clk_en[UnitDmrs], pilots.size(), pilot_totals[job.tag][0],
+                       pilot_totals[job.tag][1]))
+      dmrs_gate_checks++;
+      if (!open && ptrs_taken == 0 && pilot_totals[job.tag][1] != 0) dmrs_gate_closed++;
+      if (open && !pilot_valid && dmrs_busy == 0 && ptrs_taken > 0) dmrs_gate_between++;
     end
   end
 
@@ -1724,6 +1868,86 @@ module tb_ckd_cmd;
     `CHECK(!value[StatusCoefBusyBit], "COEF_BUSY not cleared")
   endtask
 
+  // template job with PT-RS ports: one on layer 0, or two on layers 0 and 1 of one stream or
+  // of two streams
+  function automatic desc_t ptrs_desc(
+      input logic [31:0] tag, input int additional, input bit double_symbol, input int layers,
+      input bit two_streams, input int first_time, input int second_time, input int density);
+    desc_t desc;
+    desc = valid_desc(tag, 0, additional, double_symbol, 6, 0);
+    desc.num_layers = 3'(layers);
+    desc.layer[1].qm = 4'd2;
+    desc.layer[1].stream = two_streams ? 2'd1 : 2'd0;
+    desc.llr_base[1] = 64'h0000_0300_0000_0000;
+    desc.ptrs_port[0].enable = 1'b1;
+    desc.ptrs_port[0].layer = 2'd0;
+    desc.ptrs_port[0].freq_density = 3'(density);
+    desc.ptrs_port[0].time_density = 3'(first_time);
+    desc.ptrs_port[0].re_offset = 4'd0;
+    desc.ptrs_port[0].rb_offset = 3'(tag % 2);
+    desc.ptrs_take[0].take = 1'b1;
+    if (layers > 1) begin
+      desc.ptrs_port[2].enable = 1'b1;
+      desc.ptrs_port[2].layer = 2'd1;
+      desc.ptrs_port[2].freq_density = 3'd2;
+      desc.ptrs_port[2].time_density = 3'(second_time);
+      desc.ptrs_port[2].re_offset = two_streams ? 4'd0 : 4'd4;
+      desc.ptrs_port[2].rb_offset = 3'd1;
+      desc.ptrs_take[1].take = 1'b1;
+      desc.ptrs_take[1].port = 2'd2;
+    end
+    return desc;
+  endfunction
+
+  task automatic test_ptrs_order();
+    desc_t descs[$];
+    int tag;
+    int layouts[5][2] = '{'{0, 0}, '{1, 0}, '{3, 0}, '{0, 1}, '{1, 1}};
+    int pairs[4][2] = '{'{4, 1}, '{1, 4}, '{2, 4}, '{4, 2}};
+    int unsigned compared_before;
+    int ready_before;
+    $display("-- PT-RS command order and the ckd_dmrs gate");
+    reset_block();
+    wait_cycles(2);
+    configure(4, 4);
+    compared_before = ptrs_jobs_compared;
+    ready_before = ready_percent;
+    ready_percent = 20;
+    tag = 2000;
+    foreach (layouts[n]) begin
+      foreach (pairs[m]) begin
+        descs.push_back(
+            ptrs_desc(
+            32'(tag), layouts[n][0], 1'(layouts[n][1]), 1, 0, pairs[m][0], 0, (m % 2 == 0) ? 2 : 4
+            ));
+        tag++;
+        descs.push_back(
+            ptrs_desc(
+            32'(tag), layouts[n][0], 1'(layouts[n][1]), 2, 1'(m % 2), pairs[m][0], pairs[m][1], 2));
+        tag++;
+      end
+    end
+    while (descs.size() != 0) begin
+      int batch;
+      batch = 0;
+      while (descs.size() != 0 && batch < 6) begin
+        desc_t desc;
+        desc = descs.pop_front();
+        place(desc, $urandom_range(10, 60));
+        expected.push_back(expect_of(desc, StatusOk));
+        batch++;
+      end
+      submit();
+      drain_records(batch);
+    end
+    `CHECK(ptrs_jobs_compared - compared_before == 40,
+           $sformatf("%0d PT-RS jobs compared in full, expected 40",
+                     ptrs_jobs_compared - compared_before))
+    ready_percent = ready_before;
+    wait_idle();
+    check_gates_close();
+  endtask
+
   task automatic test_reset_mid_traffic();
     desc_t desc;
     $display("-- reset in mid-traffic, then a job and an access in the first cycle");
@@ -1775,16 +1999,21 @@ module tb_ckd_cmd;
     test_fatal_fetch_race();
     test_fatal_record();
     test_coefficients();
+    test_ptrs_order();
     test_reset_mid_traffic();
     `CHECK(expected.size() == 0, $sformatf("%0d records never written", expected.size()))
     `CHECK(solved_windows != 0, "no job reached its solve gate check")
     `CHECK(dmrs_enabled_in_job < job_cycles_in_run, "ckd_dmrs clocked through every job")
     `CHECK(tdec_clocked_dfts && !tdec_clocked_cp, "ckd_tdec gate does not follow the waveform")
+    `CHECK(dmrs_gate_closed != 0, "ckd_dmrs gate never closed between estimation and PT-RS")
+    `CHECK(dmrs_gate_between != 0, "ckd_dmrs never idle between two PT-RS commands")
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors", errors);
     end
     $display("PASS: %0d records, %0d command sequences and %0d solve gate windows checked",
              records_total, jobs_compared, solved_windows);
+    $display("%0d PT-RS command sequences and %0d ckd_dmrs gate cycles checked",
+             ptrs_jobs_compared, dmrs_gate_checks);
     $finish;
   end
 
