@@ -81,7 +81,8 @@ module ckd_cmd_ptrs_rules
       end
 
       // k_ref^RE on a dmrs subcarrier of the layer's cdm group
-      offset_diff = SubcarrierDiffWidth'(desc_i.ptrs_port[port].re_offset) - SubcarrierDiffWidth'(delta[port]);
+      offset_diff = SubcarrierDiffWidth'(desc_i.ptrs_port[port].re_offset) -
+          SubcarrierDiffWidth'(delta[port]);
       if (desc_i.dmrs_type2) begin
         re_ok = offset_diff inside {5'd0, 5'd1, 5'd6, 5'd7};
       end else begin
@@ -90,8 +91,10 @@ module ckd_cmd_ptrs_rules
       re_ok = re_ok && (desc_i.ptrs_port[port].re_offset <= 4'(LastSubcarrier));
 
       port_layer_bad |= enable[port] && !layer_enable_i[desc_i.ptrs_port[port].layer];
-      freq_density_bad |= enable[port] && !(desc_i.ptrs_port[port].freq_density inside {3'd2, 3'd4});
-      time_density_bad |= enable[port] && !(desc_i.ptrs_port[port].time_density inside {3'd1, 3'd2, 3'd4});
+      freq_density_bad |= enable[port] &&
+          !(desc_i.ptrs_port[port].freq_density inside {3'd2, 3'd4});
+      time_density_bad |= enable[port] &&
+          !(desc_i.ptrs_port[port].time_density inside {3'd1, 3'd2, 3'd4});
       rb_offset_bad |= enable[port] && (desc_i.ptrs_port[port].rb_offset >= rb_limit);
       re_offset_bad |= enable[port] && !re_ok;
 
@@ -142,7 +145,8 @@ module ckd_cmd_ptrs_rules
 
   always_comb begin
     error_flags_o = '0;
-    error_flags_o[ErrPtrsWaveform] = desc_i.dfts ? ((enable != '0) || (take != '0)) : desc_i.ptrs_dfts.enable;
+    error_flags_o[ErrPtrsWaveform] = desc_i.dfts ? ((enable != '0) || (take != '0)) :
+        desc_i.ptrs_dfts.enable;
     error_flags_o[ErrPtrsPortLayer] = port_layer_bad;
     error_flags_o[ErrPtrsPortShared] = port_shared;
     error_flags_o[ErrPtrsFreqDensity] = freq_density_bad;
