@@ -662,7 +662,8 @@ def _break_ptrs(rng, d, code):
     elif code == ERR["PTRS_TIME_DENSITY"]:
         port["time_density"] = rng.choice((0, 3, 5, 6, 7))
     elif code == ERR["PTRS_RB_OFFSET"]:
-        port["rb_offset"] = rng.randint(rb_limit(d.prb_count, port["freq_density"]), 7)
+        k = port["freq_density"] if port["freq_density"] in (2, 4) else 2
+        port["rb_offset"] = rng.randint(rb_limit(d.prb_count, k), 7)
     elif code == ERR["PTRS_RE_OFFSET"]:
         port["re_offset"] = rng.choice([k for k in range(16)
                                         if k not in dmrs_subcarriers(d, port["layer"])])
@@ -993,9 +994,17 @@ def ptrs_vectors(rng):
                     continue
                 d.takes[i].update(take=1, port=rng.choice(others))
             else:
-                d.takes[i].update(take=1, port=rng.choice(
-                    [n for n in range(PTRS_PORTS) if n not in ports]))
+                disabled = [n for n in range(PTRS_PORTS) if n not in ports]
+                if not disabled:
+                    continue
+                d.takes[i].update(take=1, port=rng.choice(disabled))
             out.append(d)
+
+    # DFT-s-OFDM L at and past its limit
+    for time_density in (2, 4):
+        d = valid_dfts_ptrs_desc(rng)
+        d.dfts_ptrs["time_density"] = time_density
+        out.append(d)
 
     # fields of the other waveform, both ways
     for _ in range(4):
@@ -1046,6 +1055,12 @@ def ptrs_vectors(rng):
     for _ in range(40):
         out.append(valid_ptrs_desc(rng))
         out.append(valid_dfts_ptrs_desc(rng))
+
+    # four ports
+    while sum(sum(p["enable"] for p in d.ports) == 4 for d in out if validate(d) == 0) < 4:
+        d = valid_desc(rng, dfts=0)
+        if d.num_layers == LAYERS:
+            out.append(add_ptrs(rng, d, ports=LAYERS))
     return out
 
 
