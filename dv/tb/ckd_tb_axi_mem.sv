@@ -22,6 +22,7 @@ module ckd_tb_axi_mem
     longint unsigned addr;
     int len;
     longint unsigned ready_cycle;
+    longint unsigned issue_cycle;
     logic [1:0] resp;
     bit held;
   } read_txn_t;
@@ -49,6 +50,8 @@ module ckd_tb_axi_mem
     int count;
     bit on_write;
     logic [1:0] resp;
+    // read ID the rule applies to, or -1 for any
+    int id;
   } error_rule_t;
 
   typedef struct {
@@ -70,6 +73,8 @@ module ckd_tb_axi_mem
   bit hold_write_channel = 0;
   // grid bursts that reach this beat count of the job are held until release_holds
   longint unsigned hold_grid_from = '1;
+  // and PT-RS reads beyond this count of the job
+  longint unsigned hold_ptrs_from = '1;
   error_rule_t error_rules[$];
 
   // write monitor state
@@ -102,6 +107,17 @@ module ckd_tb_axi_mem
   // longest run of cycles with read data offered and not taken, per ID
   int read_stall_max[NumIds];
   int read_stall = 0;
+
+  // PT-RS reads: beat address and ARVALID cycle of each, and the reads whose data has returned
+  longint unsigned ptrs_read_beats[$];
+  longint unsigned ptrs_read_starts[$];
+  longint unsigned ptrs_read_count = 0;
+  longint unsigned ptrs_reads_done = 0;
+  // cycles from the AR handshake to the handshake of the first R beat, per ID
+  longint unsigned round_trip_min[NumIds] = '{default: '1};
+  longint unsigned round_trip_max[NumIds];
+  longint unsigned round_trip_sum[NumIds];
+  longint unsigned round_trip_count[NumIds];
 
   // and of each LLR write burst
   longint unsigned llr_write_starts[$];
@@ -142,6 +158,7 @@ module ckd_tb_axi_mem
       bins record_write_error = {4};
       bins unexpected_read = {5};
       bins unexpected_write = {6};
+      bins ptrs_read_error = {7};
     }
     resp: coverpoint resp {bins slverr = {RespSlvErr}; bins decerr = {RespDecErr};}
   endgroup
@@ -157,6 +174,7 @@ module ckd_tb_axi_mem
     if (id == AxiIdWidth'(ReadIdDesc)) return 0;
     if (id == AxiIdWidth'(ReadIdGrid)) return 1;
     if (id == AxiIdWidth'(ReadIdSeq)) return 2;
+    if (id == AxiIdWidth'(ReadIdPtrs)) return 7;
     return -1;
   endfunction
 
@@ -185,6 +203,18 @@ module ckd_tb_axi_mem
     rule.count = count;
     rule.on_write = on_write;
     rule.resp = resp;
+    rule.id = -1;
+    error_rules.push_back(rule);
+  endfunction
+
+  function automatic void inject_read_error_on_id(int id, int count, logic [1:0] resp);
+    error_rule_t rule;
+    rule.low = 0;
+    rule.high = '1;
+    rule.count = count;
+    rule.on_write = 0;
+    rule.resp = resp;
+    rule.id = id;
     error_rules.push_back(rule);
   endfunction
 
@@ -205,6 +235,16 @@ module ckd_tb_axi_mem
     llr_write_starts.delete();
     foreach (read_stall_max[id]) read_stall_max[id] = 0;
     record_order.delete();
+    ptrs_read_beats.delete();
+    ptrs_read_starts.delete();
+    ptrs_read_count = 0;
+    ptrs_reads_done = 0;
+    foreach (round_trip_min[id]) begin
+      round_trip_min[id] = '1;
+      round_trip_max[id] = 0;
+      round_trip_sum[id] = 0;
+      round_trip_count[id] = 0;
+    end
   endfunction
 
   function automatic void release_holds();
@@ -212,6 +252,7 @@ module ckd_tb_axi_mem
     hold_writes = 0;
     hold_write_channel = 0;
     hold_grid_from = '1;
+    hold_ptrs_from = '1;
     foreach (read_queue[id]) foreach (read_queue[id][i]) read_queue[id][i].held = 0;
   endfunction
 
@@ -250,10 +291,12 @@ module ckd_tb_axi_mem
     return reads_outstanding + writes_outstanding;
   endfunction
 
-  function automatic logic [1:0] match_error(longint unsigned addr, int beats, bit on_write);
+  function automatic logic [1:0] match_error(longint unsigned addr, int beats, bit on_write,
+                                             int id = -1);
     longint unsigned last_addr = ((addr >> BeatShift) + longint'(beats)) << BeatShift;
     foreach (error_rules[i]) begin
       if (error_rules[i].on_write == on_write && error_rules[i].count > 0 &&
+          (error_rules[i].id < 0 || error_rules[i].id == id) &&
           addr < error_rules[i].high && last_addr > error_rules[i].low) begin
         error_rules[i].count--;
         return error_rules[i].resp;
@@ -422,13 +465,23 @@ module ckd_tb_axi_mem
         txn.addr = longint'(axi_req_i.ar.addr);
         txn.len = int'(axi_req_i.ar.len);
         txn.ready_cycle = cycle + latency();
-        txn.resp = match_error(txn.addr, txn.len + 1, 0);
+        txn.issue_cycle = cycle;
+        txn.resp = match_error(txn.addr, txn.len + 1, 0, int'(txn.id));
         txn.held = 0;
         if (txn.id == AxiIdWidth'(ReadIdGrid)) begin
           if (check_grid_reads) check_grid_burst(axi_req_i.ar);
           grid_read_starts.push_back(ar_start_cycle);
           txn.held = grid_beats_requested + longint'(txn.len) + 1 > hold_grid_from;
           grid_beats_requested += longint'(txn.len) + 1;
+        end
+        if (txn.id == AxiIdWidth'(ReadIdPtrs)) begin
+          if (txn.len != 0)
+            fail($sformatf("PT-RS read at %h of %0d beats, not one", txn.addr, txn.len + 1));
+          if (check_grid_reads) check_grid_burst(axi_req_i.ar);
+          ptrs_read_beats.push_back(txn.addr >> BeatShift);
+          ptrs_read_starts.push_back(ar_start_cycle);
+          ptrs_read_count++;
+          txn.held = ptrs_read_count > hold_ptrs_from;
         end
         if (txn.id == AxiIdWidth'(ReadIdSeq)) seq_read_count++;
         if (txn.id == AxiIdWidth'(ReadIdDesc)) desc_read_count++;
@@ -457,6 +510,13 @@ module ckd_tb_axi_mem
         read_stall = 0;
       end
       if (rsp.r_valid && axi_req_i.r_ready) begin
+        if (read_beat == 0 && read_busy) begin
+          longint unsigned trip = cycle - read_active.issue_cycle;
+          if (trip < round_trip_min[read_active.id]) round_trip_min[read_active.id] = trip;
+          if (trip > round_trip_max[read_active.id]) round_trip_max[read_active.id] = trip;
+          round_trip_sum[read_active.id] += trip;
+          round_trip_count[read_active.id]++;
+        end
         if (rsp.r.resp != RespOkay && read_beat == 0 && read_busy) begin
           read_error_time = $time;
           response_cov.sample(read_error_kind(rsp.r.id), int'(rsp.r.resp));
@@ -466,6 +526,7 @@ module ckd_tb_axi_mem
           if (read_busy) begin
             reads_outstanding--;
             reads_outstanding_by_id[read_active.id]--;
+            if (read_active.id == AxiIdWidth'(ReadIdPtrs)) ptrs_reads_done++;
           end
           read_busy = 0;
         end else begin

@@ -56,6 +56,7 @@ task automatic prepare_case(string folder, output bit ok);
     return;
   end
   for (int j = 0; j < active_case.jobs; j++) pilots.load_sequences(j, case_desc(j), mem.image);
+  sample_phase_wraps(folder);
   ok = 1;
 endtask
 
@@ -205,6 +206,7 @@ task automatic finish_case(output longint unsigned gated_cycles);
   dump_case();
   dump_image();
   check_read_stalls();
+  check_ptrs_reads("case", 0, active_case.jobs - 1);
 endtask
 
 // a read burst is issued only with room for all of its data, so read data never waits long
@@ -212,10 +214,11 @@ localparam int ReadStallLimit = 64;
 
 function automatic void check_read_stalls();
   note($sformatf(
-       "longest read data stall: %0d cycles on descriptors, %0d on grid, %0d on sequences",
+       "longest read data stall: %0d cycles on descriptors, %0d on grid, %0d on sequences, %0d on PT-RS",
        mem.read_stall_max[ReadIdDesc],
        mem.read_stall_max[ReadIdGrid],
-       mem.read_stall_max[ReadIdSeq]
+       mem.read_stall_max[ReadIdSeq],
+       mem.read_stall_max[ReadIdPtrs]
        ));
   foreach (mem.read_stall_max[id]) begin
     if (mem.read_stall_max[id] > ReadStallLimit)

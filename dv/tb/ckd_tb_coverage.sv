@@ -310,6 +310,36 @@ module ckd_tb_coverage
     corner: coverpoint corner {bins seen = {1};}
   endgroup
 
+  // each enabled PT-RS port of a CP-OFDM job that completed OK
+  covergroup ptrs_port_cg with function sample (int freq_density, int time_density, int layer);
+    option.per_instance = 1;
+    freq_density: coverpoint freq_density {bins k2 = {2}; bins k4 = {4};}
+    time_density: coverpoint time_density {bins l1 = {1}; bins l2 = {2}; bins l4 = {4};}
+    layer: coverpoint layer {bins l0 = {0}; bins l1 = {1}; bins l2 = {2}; bins l3 = {3};}
+    density: cross freq_density, time_density;
+  endgroup
+
+  // each CP-OFDM job with PT-RS that completed OK
+  covergroup ptrs_job_cg with function sample (
+      int ports, int port_streams, int shared_re, int empty_symbol, int dmrs_config
+  );
+    option.per_instance = 1;
+    ports: coverpoint ports {bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};}
+    port_streams: coverpoint port_streams {bins one = {1}; bins two = {2};}
+    shared_re: coverpoint shared_re {bins seen = {1};}
+    empty_symbol: coverpoint empty_symbol {bins seen = {1};}
+    dmrs_config: coverpoint dmrs_config {
+      bins single_a = {0}; bins single_b = {1}; bins double_a = {2}; bins double_b = {3};
+      bins data_in_dmrs = {4};
+    }
+  endgroup
+
+  // a CPE interpolation between two reference points, from the model's CPE values
+  covergroup ptrs_phase_cg with function sample (int wrap);
+    option.per_instance = 1;
+    wrap: coverpoint wrap {bins within_turn = {0}; bins across_wrap = {1};}
+  endgroup
+
   job_cg job_cov = new();
   layer_cg layer_cov = new();
   record_cg record_cov = new();
@@ -320,6 +350,9 @@ module ckd_tb_coverage
   abort_cg abort_cov = new();
   gates_cg gates_cov = new();
   cinit_cg cinit_cov = new();
+  ptrs_port_cg ptrs_port_cov = new();
+  ptrs_job_cg ptrs_job_cov = new();
+  ptrs_phase_cg ptrs_phase_cov = new();
 
   function automatic void sample_gates(logic [NumUnits-1:0] enable);
     logic [NumUnits-2:0] gated = enable[NumUnits-1:1];
@@ -392,6 +425,32 @@ module ckd_tb_coverage
     return nscid_bar ? int'(desc.layer[layer].nid1) : int'(desc.layer[layer].nid0);
   endfunction
 
+  // a PT-RS symbol of a port without a PT-RS PRB in the allocation has no PT-RS RE at all
+  function automatic void sample_ptrs(desc_t desc);
+    logic [MaxStreams-1:0] streams = '0;
+    int ports = 0;
+    bit shared_re = 0;
+    bit empty_symbol = 0;
+    if (!has_ptrs(desc)) return;
+    for (int p = 0; p < MaxPtrsPorts; p++) begin
+      if (!ptrs_port_on(desc, p)) continue;
+      ports++;
+      streams[desc.layer[desc.ptrs_port[p].layer].stream] = 1;
+      empty_symbol |= ptrs_port_prbs(desc, p) == 0;
+      for (int q = 0; q < p; q++)
+      shared_re |= ptrs_port_on(desc, q) && desc.ptrs_port[q].re_offset == desc.ptrs_port[p].re_offset;
+      ptrs_port_cov.sample(int'(desc.ptrs_port[p].freq_density),
+                           int'(desc.ptrs_port[p].time_density), int'(desc.ptrs_port[p].layer));
+    end
+    ptrs_job_cov.sample(ports, $countones(streams), int'(shared_re), int'(empty_symbol),
+                        (desc.cdm_no_data == 2'd1 || (desc.dmrs_type2 && desc.cdm_no_data == 2'd2)) ? 4 :
+                        2 * int'(desc.double_symbol) + int'(desc.mapping_type_b));
+  endfunction
+
+  function automatic void sample_phase_wrap(int wrap);
+    ptrs_phase_cov.sample(wrap);
+  endfunction
+
   function automatic void sample_job(desc_t desc);
     logic [MaxStreams-1:0] used = '0;
     int layers = int'(desc.num_layers);
@@ -443,7 +502,10 @@ module ckd_tb_coverage
                     cring_log2);
     previous_dring_index = dring_index;
     previous_cring_slot  = cring_slot;
-    if (record.status == StatusOk) sample_job(desc);
+    if (record.status == StatusOk) begin
+      sample_job(desc);
+      sample_ptrs(desc);
+    end
   endfunction
 
   function automatic void sample_cring_fill(int fill, int size);
@@ -481,6 +543,9 @@ module ckd_tb_coverage
     abort_cov.sample(-1, -1);
     gates_cov.sample(-1, -1, -1, -1, -1, -1, -1, -1);
     cinit_cov.sample(-1, -1);
+    ptrs_port_cov.sample(-1, -1, -1);
+    ptrs_job_cov.sample(-1, -1, -1, -1, -1);
+    ptrs_phase_cov.sample(-1);
   end
 
   function automatic void sample_read(reg_addr_t address, logic [31:0] data);

@@ -527,6 +527,66 @@ package ckd_tb_pkg;
     endfunction
   endclass
 
+  // pt-rs geometry from the descriptor, as the interface chapter gives it
+  function automatic bit ptrs_port_on(desc_t desc, int port);
+    return !desc.dfts && desc.ptrs_port[port].enable;
+  endfunction
+
+  function automatic bit has_ptrs(desc_t desc);
+    for (int p = 0; p < MaxPtrsPorts; p++) if (ptrs_port_on(desc, p)) return 1;
+    return 0;
+  endfunction
+
+  // the distance from the latest DMRS symbol, or from the first symbol of the allocation,
+  // is a multiple of L
+  function automatic symbol_mask_t ptrs_symbols_of(desc_t desc, int port, symbol_mask_t dmrs);
+    symbol_mask_t mask = '0;
+    int first = int'(desc.symbol_start);
+    int last = first + int'(desc.symbol_count);
+    int density = int'(desc.ptrs_port[port].time_density);
+    int reference = first;
+    if (!ptrs_port_on(desc, port) || density == 0) return '0;
+    for (int l = first; l < last && l < SymbolsPerSlot; l++) begin
+      if (dmrs[l]) reference = l;
+      else if ((l - reference) % density == 0) mask[l] = 1;
+    end
+    return mask;
+  endfunction
+
+  // the port has a PT-RS RE in allocation PRB n
+  function automatic bit ptrs_in_prb(desc_t desc, int port, int n);
+    int density = int'(desc.ptrs_port[port].freq_density);
+    int offset = int'(desc.ptrs_port[port].rb_offset);
+    return density > 0 && n >= offset && (n - offset) % density == 0;
+  endfunction
+
+  function automatic int ptrs_port_prbs(desc_t desc, int port);
+    int count = 0;
+    for (int n = 0; n < int'(desc.prb_count); n++) count += int'(ptrs_in_prb(desc, port, n));
+    return count;
+  endfunction
+
+  // beat addresses of the PT-RS reads of one job: symbols in increasing order, then PRB, then
+  // port, then antenna
+  function automatic void ptrs_read_beats(desc_t desc, symbol_mask_t dmrs,
+                                          ref longint unsigned beats[$]);
+    symbol_mask_t masks[MaxPtrsPorts];
+    for (int p = 0; p < MaxPtrsPorts; p++) masks[p] = ptrs_symbols_of(desc, p, dmrs);
+    for (int l = 0; l < SymbolsPerSlot; l++) begin
+      for (int n = 0; n < int'(desc.prb_count); n++) begin
+        for (int p = 0; p < MaxPtrsPorts; p++) begin
+          longint unsigned sc;
+          if (!masks[p][l] || !ptrs_in_prb(desc, p, n)) continue;
+          sc = SubcarriersPerPrb * longint'(int'(desc.prb_start) + n) +
+              longint'(desc.ptrs_port[p].re_offset);
+          for (int a = 0; a < int'(desc.num_antennas) && a < MaxAntennas; a++)
+          beats.push_back((longint'(desc.grid_base[a]) + longint'(l) * longint'(desc.symbol_stride)
+                           + 4 * sc) / BeatBytes);
+        end
+      end
+    end
+  endfunction
+
   function automatic logic [DescBits-1:0] desc_bits(desc_t desc);
     return DescBits'(desc);
   endfunction

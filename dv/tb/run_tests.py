@@ -30,6 +30,7 @@ DIRECTED = [
     ("reset_traffic", [1, 2]),
     ("coef_busy", [1]),
     ("gates_idle", [1]),
+    ("ptrs_validation", [1]),
 ]
 
 # tests built on model cases: name, test, case, second case, seeds
@@ -50,6 +51,9 @@ CASE_TESTS = [
     ("abort_sweep", "abort_sweep", "abort_sweep", None, [1, 2, 3]),
     ("abort_sweep_queued", "abort_sweep_queued", "abort_sweep", None, [1, 2, 3]),
     ("flush_sweep", "flush_sweep", "flush_sizes", None, [1, 2, 3]),
+    ("ptrs_order", "ptrs_order", "ptrs_order", None, [1]),
+    ("ptrs_abort", "ptrs_abort", "ptrs_abort", None, [1, 2, 3]),
+    ("ptrs_round_trip", "ptrs_round_trip", "ptrs_uc6", None, [1]),
 ]
 
 # tests whose abort point count --sweep-points sets, and those whose seeds --sweep-seeds sets
@@ -57,7 +61,7 @@ POINT_SWEEPS = {"abort_sweep", "abort_sweep_queued"}
 SEED_SWEEPS = POINT_SWEEPS | {"flush_sweep"}
 
 # cycle limits per job from the use cases, checked against the record's job_cycles
-JOB_CYCLE_LIMITS = {"full_band_uc1": 90_000}
+JOB_CYCLE_LIMITS = {"full_band_uc1": 90_000, "ptrs_uc6": 90_000}
 
 CASE_SEED = 1
 CYCLES_PER_JOB = 150_000

@@ -359,6 +359,7 @@ module tb_top;
   `include "ckd_tb_held_beat.svh"
   `include "ckd_tb_irq_wrap.svh"
   `include "ckd_tb_abort_sweep.svh"
+  `include "ckd_tb_ptrs.svh"
 
   // a reset synchronizer that starts at zero never gives the flops behind it a reset
   // edge, and gated flops would keep their random state, so the block runs a few cycles
@@ -422,6 +423,10 @@ module tb_top;
         "abort_sweep": test_abort_sweep(0);
         "abort_sweep_queued": test_abort_sweep(1);
         "flush_sweep": test_flush_sweep();
+        "ptrs_validation": test_ptrs_validation();
+        "ptrs_order": test_ptrs_order();
+        "ptrs_abort": test_ptrs_abort();
+        "ptrs_round_trip": test_ptrs_round_trip();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
