@@ -540,6 +540,7 @@ package ckd_tb_pkg;
   // the distance from the latest DMRS symbol, or from the first symbol of the allocation,
   // is a multiple of L
   function automatic symbol_mask_t ptrs_symbols_of(desc_t desc, int port, symbol_mask_t dmrs);
+  /* verilator no_inline_task */
     symbol_mask_t mask = '0;
     int first = int'(desc.symbol_start);
     int last = first + int'(desc.symbol_count);
@@ -561,6 +562,7 @@ package ckd_tb_pkg;
   endfunction
 
   function automatic int ptrs_port_prbs(desc_t desc, int port);
+  /* verilator no_inline_task */
     int count = 0;
     for (int n = 0; n < int'(desc.prb_count); n++) count += int'(ptrs_in_prb(desc, port, n));
     return count;
@@ -570,6 +572,7 @@ package ckd_tb_pkg;
   // port, then antenna
   function automatic void ptrs_read_beats(desc_t desc, symbol_mask_t dmrs,
                                           ref longint unsigned beats[$]);
+  /* verilator no_inline_task */
     symbol_mask_t masks[MaxPtrsPorts];
     for (int p = 0; p < MaxPtrsPorts; p++) masks[p] = ptrs_symbols_of(desc, p, dmrs);
     for (int l = 0; l < SymbolsPerSlot; l++) begin

@@ -48,6 +48,7 @@ endfunction
 // (ptrs_cpe.txt, lines of job, port, symbol and CPE in signed 16 bits), where the file exists
 // DMRS position that a symbol belongs to: its own, else the nearest, the earlier on a tie
 function automatic int segment_of(symbol_mask_t dmrs, int symbol);
+  /* verilator no_inline_task */
   int best = -1;
   int best_distance = 4 * SymbolsPerSlot;
   int position = -1;
