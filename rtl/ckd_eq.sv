@@ -32,35 +32,21 @@ module ckd_eq
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned Banks = 2;
-  localparam int unsigned Slots = 2;
   localparam int unsigned OffsetWidth = 4;
   localparam int unsigned ExpWidth = 6;
   localparam int unsigned SinrWidth = 24;
   localparam int unsigned InvWidth = 16;
   localparam int unsigned TermWidth = 33;
-  localparam int unsigned DistanceWidth = 7;
   localparam int unsigned Depth = 11;
   localparam int unsigned SumWidth = 17;
   localparam int unsigned LayerWidth = $clog2(MaxLayers);
   localparam int unsigned Pairs = MaxLayers / 2;
   localparam int unsigned PairWidth = 2 * MaxAntennas * $bits(cplx16_t);
   localparam int unsigned PrbAddrWidth = $clog2(CarrierPrbs);
-  localparam int unsigned MetaWords = CarrierPrbs * MaxLayers;
-  localparam int unsigned MetaAddrWidth = $clog2(MetaWords);
   localparam int unsigned PtrsEntries = 12;
   localparam int unsigned EntryWidth = $clog2(PtrsEntries);
   localparam int unsigned PhaseWidth = 24;
   localparam int unsigned EntryReaders = 8;
-
-  // per-prb values of one layer; the cfo becomes its drift over the
-  // distance to the position when it is read
-  typedef struct packed {
-    phase16_t cfo;
-    logic [SinrWidth-1:0] sinr;
-    logic [ExpWidth-1:0] inv_beta_exp;
-    logic [InvWidth-1:0] inv_beta;
-    logic [ExpWidth-1:0] w_exp;
-  } meta_t;
 
   // segment header; the mean bias terms serve DFT-s-OFDM
   typedef struct packed {
@@ -69,15 +55,6 @@ module ckd_eq
     logic [ExpWidth-1:0] mean_inv_beta_exp;
     logic [InvWidth-1:0] mean_inv_beta;
   } header_t;
-
-  // per-RE values of the port's layer for a PT-RS RE, which has a PRB of its own
-  typedef struct packed {
-    logic [PhaseWidth-1:0] phase;
-    phase16_t drift;
-    logic [ExpWidth-1:0] inv_beta_exp;
-    logic [InvWidth-1:0] inv_beta;
-    logic [ExpWidth-1:0] w_exp;
-  } ptrs_meta_t;
 
   // per RE tags that travel with the pipeline
   typedef struct packed {
@@ -260,7 +237,7 @@ module ckd_eq
   logic cpe_ready;
   logic cpe_set_q;
   logic [LayerWidth-1:0] ptrs_layer_in;
-  logic [EntryWidth-1:0] ptrs_entry_q;
+  logic [EntryWidth-1:0] ptrs_entry;
 
   assign is_ptrs = (grid_i.pass == PassPtrs);
   assign ptrs_re = is_ptrs && !grid_i.last;
@@ -297,7 +274,7 @@ module ckd_eq
     tag_in.ptrs_port = grid_i.ptrs_port;
     tag_in.neg_i = ptrs_ref_i.neg_i;
     tag_in.neg_q = ptrs_ref_i.neg_q;
-    tag_in.entry = ptrs_entry_q;
+    tag_in.entry = ptrs_entry;
     tag_in.cpe_set = symbol_start ? !cpe_set_q : cpe_set_q;
     tag_in.layer_data = grid_i.layer_data;
   end
@@ -305,17 +282,10 @@ module ckd_eq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpe_set_q <= 1'b0;
-      ptrs_entry_q <= '0;
     end else if (flush_i) begin
       cpe_set_q <= 1'b0;
-      ptrs_entry_q <= '0;
-    end else if (accept) begin
-      if (symbol_start) begin
-        cpe_set_q <= !cpe_set_q;
-      end
-      if (ptrs_re) begin
-        ptrs_entry_q <= (ptrs_entry_q == EntryWidth'(PtrsEntries - 1)) ? '0 : ptrs_entry_q + 1'b1;
-      end
+    end else if (accept && symbol_start) begin
+      cpe_set_q <= !cpe_set_q;
     end
   end
 
@@ -374,16 +344,13 @@ module ckd_eq
     end
   end
 
-  // weight rams per bank: the weights of a layer pair in one word, and one
-  // meta word per layer
+  // weight rams per bank, the weights of a layer pair in one word
   logic read_now;
   logic ptrs_read;
   prb_t read_prb;
   logic [Pairs-1:0] pair_enable;
   logic [Pairs-1:0][PairWidth-1:0] write_pair;
   logic [Pairs-1:0][PairWidth-1:0] read_pair[Banks];
-  meta_t write_meta;
-  meta_t read_meta[Banks];
 
   assign read_now  = accept && tag_in.load && !is_ptrs;
   assign ptrs_read = accept && ptrs_re;
@@ -393,59 +360,6 @@ module ckd_eq
     for (int unsigned pair = 0; pair < Pairs; pair++) begin
       pair_enable[pair] = job_i.layer_enable[2*pair] || job_i.layer_enable[2*pair+1];
       write_pair[pair]  = {weights_i.w[2*pair+1], weights_i.w[2*pair]};
-    end
-    write_meta = '{
-        cfo: weights_i.cfo[write_layer_q],
-        sinr: weights_i.sinr[write_layer_q],
-        inv_beta_exp: weights_i.inv_beta_exp[write_layer_q],
-        inv_beta: weights_i.inv_beta[write_layer_q],
-        w_exp: weights_i.w_exp[write_layer_q]
-    };
-  end
-
-  // meta read sequence, one layer per cycle from the prb's first RE on
-  logic meta_active_q;
-  logic [LayerWidth-1:0] meta_layer_q;
-  logic meta_bank_q;
-  prb_t meta_prb_q;
-  logic meta_slot_q;
-  logic signed [DistanceWidth-1:0] meta_distance_q;
-  logic meta_read;
-  logic [LayerWidth-1:0] meta_layer;
-  logic meta_bank;
-  logic [MetaAddrWidth-1:0] meta_read_addr;
-  logic signed [DistanceWidth-1:0] read_distance;
-
-  assign meta_layer = ptrs_read ? ptrs_layer_in : read_now ? '0 : meta_layer_q;
-  assign meta_bank = (read_now || ptrs_read) ? input_bank : meta_bank_q;
-  assign meta_read = ptrs_read || ((read_now || meta_active_q) && job_i.layer_enable[meta_layer]);
-  assign meta_read_addr = (read_now || ptrs_read) ? MetaAddrWidth'({read_prb, meta_layer}) :
-      MetaAddrWidth'({meta_prb_q, meta_layer});
-  assign read_distance = $signed(
-      {2'b00, grid_i.symbol, 1'b0}
-  ) - $signed(
-      {2'b00, header_q[input_bank].position_time2}
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_active_q <= 1'b0;
-      meta_layer_q  <= '0;
-    end else if (flush_i) begin
-      meta_active_q <= 1'b0;
-      meta_layer_q  <= '0;
-    end else if (read_now || meta_active_q) begin
-      meta_active_q <= (meta_layer != LayerWidth'(MaxLayers - 1));
-      meta_layer_q  <= meta_layer + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_now) begin
-      meta_bank_q <= input_bank;
-      meta_prb_q <= prb_now;
-      meta_slot_q <= tag_in.slot;
-      meta_distance_q <= read_distance;
     end
   end
 
@@ -473,26 +387,61 @@ module ckd_eq
           .rdata_o(read_pair[bank][pair])
       );
     end
-
-    logic meta_write;
-    logic meta_bank_read;
-
-    assign meta_write = write_busy && (weights_i.bank == BankId) &&
-        job_i.layer_enable[write_layer_q];
-    assign meta_bank_read = meta_read && (meta_bank == BankId);
-
-    ckd_ram_sp #(
-        .Words(MetaWords),
-        .Width($bits(meta_t))
-    ) u_meta_ram (
-        .clk_i  (clk_i),
-        .req_i  (meta_write || meta_bank_read),
-        .we_i   (meta_write),
-        .addr_i (meta_write ? MetaAddrWidth'({weights_i.prb, write_layer_q}) : meta_read_addr),
-        .wdata_i(write_meta),
-        .rdata_o(read_meta[bank])
-    );
   end
+
+  // per-prb and PT-RS meta values
+  logic [MaxLayers-1:0][ExpWidth-1:0] w_exp;
+  logic [PhaseWidth-1:0] ptrs_phase;
+  logic [MaxLayers-1:0][InvWidth-1:0] meta_inv_beta;
+  phase16_t [MaxLayers-1:0] layer_drift;
+  logic [MaxLayers-1:0][ExpWidth-1:0] meta_inv_beta_exp;
+  logic [MaxLayers-1:0][SinrWidth-1:0] meta_sinr;
+
+  ckd_eq_meta #(
+      .Entries   (PtrsEntries),
+      .EntryWidth(EntryWidth),
+      .LayerWidth(LayerWidth),
+      .ExpWidth  (ExpWidth),
+      .InvWidth  (InvWidth),
+      .SinrWidth (SinrWidth),
+      .PhaseWidth(PhaseWidth)
+  ) u_meta (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .layer_enable_i  (job_i.layer_enable),
+      .prb_start_i     (job_i.prb_start),
+      .slope_i         (slope_q),
+      .write_busy_i    (write_busy),
+      .write_layer_i   (write_layer_q),
+      .weights_i       (weights_i),
+      .read_now_i      (read_now),
+      .ptrs_read_i     (ptrs_read),
+      .bank_i          (input_bank),
+      .prb_i           (read_prb),
+      .slot_i          (tag_in.slot),
+      .symbol_i        (grid_i.symbol),
+      .position_time2_i(header_q[input_bank].position_time2),
+      .ptrs_layer_i    (ptrs_layer_in),
+      .ptrs_entry_o    (ptrs_entry),
+      .ptrs_sc_i       (grid_i.sc),
+      .stage4_slot_i   (tag_q[4].slot),
+      .stage4_ptrs_i   (tag_q[4].ptrs),
+      .stage4_entry_i  (tag_q[4].entry),
+      .stage6_slot_i   (tag_q[6].slot),
+      .stage6_ptrs_i   (tag_q[6].ptrs),
+      .stage6_entry_i  (tag_q[6].entry),
+      .stage7_slot_i   (tag_q[7].slot),
+      .stage7_ptrs_i   (tag_q[7].ptrs),
+      .stage7_entry_i  (tag_q[7].entry),
+      .output_slot_i   (tag_q[Depth].slot),
+      .w_exp_o         (w_exp),
+      .ptrs_phase_o    (ptrs_phase),
+      .inv_beta_o      (meta_inv_beta),
+      .drift_o         (layer_drift),
+      .inv_beta_exp_o  (meta_inv_beta_exp),
+      .sinr_o          (meta_sinr)
+  );
 
   // grid and weight registers
   cplx16_t [MaxAntennas-1:0] y0_q;
@@ -500,10 +449,6 @@ module ckd_eq
   logic [MaxAntennas-1:0][SumWidth-1:0] y_sum1_q;
   logic [MaxAntennas-1:0][SumWidth-1:0] y_diff1_q;
   cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] w1_q;
-  // per-prb values sit in two slots that alternate by prb. The 12 REs of the
-  // prb in between span the stages below the last, so the prb two back has
-  // left the pipeline when a slot is loaded again.
-  meta_t [Slots-1:0][MaxLayers-1:0] meta_q;
   logic [MaxLayers-1:0] load_step;
 
   always_ff @(posedge clk_i) begin
@@ -552,124 +497,22 @@ module ckd_eq
     end
   end
 
-  // Meta words land one cycle after their read, the last layer's in time for
-  // the exponent shift of the prb's first RE. The cfo is registered and then
-  // multiplied by the distance, which is the same for every RE of the prb.
-  logic capture_q;
-  logic [LayerWidth-1:0] capture_layer_q;
-  logic capture_bank_q;
-  logic capture_slot_q;
-  logic signed [DistanceWidth-1:0] capture_distance_q;
-  logic drift_valid_q;
-  logic [LayerWidth-1:0] drift_layer_q;
-  logic drift_slot_q;
-  logic signed [DistanceWidth-1:0] drift_distance_q;
-  phase16_t drift_cfo_q;
-  meta_t captured;
-  phase16_t drift;
-  logic capture_ptrs_q;
-  logic [EntryWidth-1:0] capture_entry_q;
-  logic drift_ptrs_q;
-  logic [EntryWidth-1:0] drift_entry_q;
-  sc_t ptrs_k_q;
-  ptrs_meta_t [PtrsEntries-1:0] ptrs_meta_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      capture_q <= 1'b0;
-      drift_valid_q <= 1'b0;
-    end else if (flush_i) begin
-      capture_q <= 1'b0;
-      drift_valid_q <= 1'b0;
-    end else begin
-      capture_q <= meta_read;
-      drift_valid_q <= capture_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (meta_read) begin
-      capture_layer_q <= meta_layer;
-      capture_bank_q <= meta_bank;
-      capture_slot_q <= read_now ? tag_in.slot : meta_slot_q;
-      capture_distance_q <= (read_now || ptrs_read) ? read_distance : meta_distance_q;
-      capture_ptrs_q <= ptrs_read;
-      capture_entry_q <= ptrs_entry_q;
-    end
-    if (ptrs_read) begin
-      ptrs_k_q <= grid_i.sc - sc_t'(job_i.prb_start * SubcarriersPerPrb);
-    end
-  end
-
-  assign captured = read_meta[capture_bank_q];
-
-  assign drift = 16'(drift_cfo_q * drift_distance_q);
-
-  always_ff @(posedge clk_i) begin
-    if (capture_q && !capture_ptrs_q) begin
-      meta_q[capture_slot_q][capture_layer_q].sinr <= captured.sinr;
-      meta_q[capture_slot_q][capture_layer_q].inv_beta_exp <= captured.inv_beta_exp;
-      meta_q[capture_slot_q][capture_layer_q].inv_beta <= captured.inv_beta;
-      meta_q[capture_slot_q][capture_layer_q].w_exp <= captured.w_exp;
-    end
-    if (capture_q) begin
-      drift_cfo_q <= captured.cfo;
-      drift_layer_q <= capture_layer_q;
-      drift_slot_q <= capture_slot_q;
-      drift_distance_q <= capture_distance_q;
-      drift_ptrs_q <= capture_ptrs_q;
-      drift_entry_q <= capture_entry_q;
-    end
-    if (drift_valid_q && !drift_ptrs_q) begin
-      meta_q[drift_slot_q][drift_layer_q].cfo <= drift;
-    end
-  end
-
-  // A PT-RS RE keeps its port layer's values in an entry of its own, because
-  // its neighbours sit in other PRBs. The ramp phase of its subcarrier is
-  // formed here with one multiply instead of the accumulator of a data symbol.
-  always_ff @(posedge clk_i) begin
-    if (capture_q && capture_ptrs_q) begin
-      ptrs_meta_q[capture_entry_q].w_exp <= captured.w_exp;
-      ptrs_meta_q[capture_entry_q].inv_beta <= captured.inv_beta;
-      ptrs_meta_q[capture_entry_q].inv_beta_exp <= captured.inv_beta_exp;
-      ptrs_meta_q[capture_entry_q].phase <=
-          PhaseWidth'(slope_q.slope[capture_layer_q]) * PhaseWidth'(ptrs_k_q);
-    end
-    if (drift_valid_q && drift_ptrs_q) begin
-      ptrs_meta_q[drift_entry_q].drift <= drift;
-    end
-  end
-
   // per-layer datapath; DFT-s-OFDM takes the segment mean of the bias terms
   cplx16_t [MaxLayers-1:0] x;
-  logic [MaxLayers-1:0][ExpWidth-1:0] w_exp;
   logic [MaxLayers-1:0][InvWidth-1:0] inv_beta;
   logic [MaxLayers-1:0][ExpWidth-1:0] inv_beta_exp;
   logic [MaxLayers-1:0][SinrWidth-1:0] sinr;
-  phase16_t [MaxLayers-1:0] layer_drift;
   phase16_t [MaxLayers-1:0] layer_cpe;
   phase16_t [1:0][MaxLayers-1:0] cpe_sets;
 
   always_comb begin
+    inv_beta = meta_inv_beta;
+    inv_beta_exp = meta_inv_beta_exp;
+    sinr = meta_sinr;
     for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      w_exp[layer] = meta_q[tag_q[4].slot][layer].w_exp;
-      inv_beta[layer] = meta_q[tag_q[6].slot][layer].inv_beta;
-      layer_drift[layer] = meta_q[tag_q[6].slot][layer].cfo;
-      inv_beta_exp[layer] = meta_q[tag_q[7].slot][layer].inv_beta_exp;
-      sinr[layer] = meta_q[tag_q[Depth].slot][layer].sinr;
       layer_cpe[layer] = '0;
-      if (tag_q[4].ptrs) begin
-        w_exp[layer] = ptrs_meta_q[tag_q[4].entry].w_exp;
-      end
-      if (tag_q[6].ptrs) begin
-        inv_beta[layer] = ptrs_meta_q[tag_q[6].entry].inv_beta;
-        layer_drift[layer] = ptrs_meta_q[tag_q[6].entry].drift;
-      end else if (job_i.ptrs) begin
+      if (job_i.ptrs && !tag_q[6].ptrs) begin
         layer_cpe[layer] = cpe_sets[tag_q[6].cpe_set][layer];
-      end
-      if (tag_q[7].ptrs) begin
-        inv_beta_exp[layer] = ptrs_meta_q[tag_q[7].entry].inv_beta_exp;
       end
     end
     if (job_i.dfts) begin
@@ -711,7 +554,7 @@ module ckd_eq
         .rotate_step_i   (rotate_step),
         .first_i         (tag_q[4].first),
         .ptrs_i          (tag_q[4].ptrs),
-        .ptrs_phase_i    (ptrs_meta_q[tag_q[4].entry].phase),
+        .ptrs_phase_i    (ptrs_phase),
         .antenna_enable_i(job_i.antenna_enable),
         .w_i             (w1_q[layer]),
         .y_i             (y1_q),
@@ -893,10 +736,6 @@ module ckd_eq
     weights_fire && weights_i.header && (complete_q != '0) |-> (weights_i.slope == slope_q))
   else $error("ckd_eq: segment header with a slope other than the job's");
 
-  meta_sequence_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) read_now |-> !meta_active_q)
-  else $error("ckd_eq: prb started before the previous meta words were read");
-
   write_sequence_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     (write_layer_q != '0) |-> weights_valid_i && !weights_i.header)
@@ -1038,19 +877,19 @@ module ckd_eq
   always_comb begin
     for (int unsigned stage = 1; stage < EntryReaders; stage++) begin
       entry_in_use[stage] = valid_q[stage] && tag_q[stage].ptrs && !tag_q[stage].ptrs_end &&
-          (tag_q[stage].entry == capture_entry_q);
+          (tag_q[stage].entry == u_meta.capture_entry_q);
     end
   end
 
   ptrs_entry_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    capture_q && capture_ptrs_q |-> (entry_in_use == '0))
+    u_meta.capture_q && u_meta.capture_ptrs_q |-> (entry_in_use == '0))
   else $error("ckd_eq: PT-RS entry rewritten while an RE still reads it");
 
   idle_holds_no_work :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    idle_o |-> (valid_q == '0) && !meta_active_q && !u_skid.out_valid_q && !u_skid.skid_valid_q &&
-        (busy_q == '0) && (complete_q == '0) && (write_layer_q == '0))
+    idle_o |-> (valid_q == '0) && !u_meta.meta_active_q && !u_skid.out_valid_q &&
+        !u_skid.skid_valid_q && (busy_q == '0) && (complete_q == '0) && (write_layer_q == '0))
   else $error("ckd_eq: idle while an RE, a weights transfer or a bank still holds work");
 `endif
 

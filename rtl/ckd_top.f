@@ -48,6 +48,7 @@ ckd_wgt_out.sv
 ckd_wgt.sv
 ckd_eq_layer.sv
 ckd_eq_cpe.sv
+ckd_eq_meta.sv
 ckd_eq.sv
 ckd_tdec_twiddle_pkg.sv
 ckd_tdec_pkg.sv

@@ -27,7 +27,7 @@ UNITS = {
     "wgt": (["ckd_wgt.sv", "ckd_wgt_ctrl.sv", "ckd_wgt_seq.sv", "ckd_wgt_build.sv",
              "ckd_wgt_ldl.sv", "ckd_wgt_subst.sv", "ckd_wgt_mean.sv", "ckd_wgt_out.sv",
              "ckd_wgt_mul.sv", "ckd_wgt_cmul_wide.sv", "ckd_wgt_shift.sv"], "dv/unit/wgt"),
-    "eq": (["ckd_eq.sv", "ckd_eq_layer.sv"], "dv/unit/eq"),
+    "eq": (["ckd_eq.sv", "ckd_eq_layer.sv", "ckd_eq_meta.sv"], "dv/unit/eq"),
     "tdec": (["ckd_tdec.sv", "ckd_tdec_bfly.sv", "ckd_tdec_stage.sv", "ckd_tdec_point.sv",
               "ckd_tdec_plan.sv", "ckd_tdec_reorder.sv", "ckd_tdec_twiddle.sv"], "dv/unit/tdec"),
     "llr": (["ckd_llr.sv", "ckd_llr_demap.sv", "ckd_llr_report.sv"], "dv/unit/llr"),

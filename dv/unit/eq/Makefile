@@ -8,7 +8,7 @@ JOBS    ?= 8
 SOURCES := $(RTL)/ckd_pkg.sv $(RTL)/ckd_sincos.sv $(RTL)/ckd_skid.sv \
            $(RTL)/ckd_ram_sp.sv $(addprefix $(ROOT)/dv/macros/,$(shell cat $(ROOT)/dv/macros/macros.f)) \
            $(RTL)/ckd_lzc.sv $(RTL)/ckd_cordic.sv $(RTL)/ckd_eq_layer.sv $(RTL)/ckd_eq_cpe.sv \
-           $(RTL)/ckd_eq.sv
+           $(RTL)/ckd_eq_meta.sv $(RTL)/ckd_eq.sv
 BENCH   := tb_ckd_eq.sv
 BINARY  := $(BUILD)/obj_dir/Vtb_ckd_eq
 
