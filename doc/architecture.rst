@@ -177,16 +177,20 @@ command of the second estimation pass, the first one that uses them.
      - one per symbol
    * - pilot command
      - cmd, dmrs
-     - the gather commands of the estimation passes
-     - one per position
+     - the gather commands of the estimation passes, and the PT-RS commands
+     - one per position or PT-RS symbol
    * - grid
-     - dma, ls (estimation) and dma, eq (detection)
-     - one RE position: four antennas of 16-bit I and Q, subcarrier, tags
+     - dma, ls (estimation) and dma, eq (detection and PT-RS)
+     - one RE position: four antennas of 16-bit I and Q, subcarrier, tags, the per-layer data mask; for a PT-RS RE its PRB and port
      - one per cycle
    * - sequence fill
      - dma, dmrs
      - one 256-bit beat of sequence values
      - one per cycle
+   * - PT-RS reference
+     - dmrs, eq
+     - the uncovered QPSK signs of one PT-RS RE and its port, or the end of a PT-RS symbol
+     - one per cycle, one per PT-RS grid entry
    * - pilot
      - dmrs, ls
      - per layer: present and cover-signed QPSK signs, or a 16-bit complex value
@@ -458,6 +462,9 @@ before that job has written it.
    * - sequence buffer
      - ckd_dma
      - 32 beats × 256 bits
+   * - PT-RS buffer
+     - ckd_dma
+     - 4 antennas × 548 × 32 bits, one bank per antenna
    * - sequence RAM
      - ckd_dmrs
      - 2 × 203 × 256 bits, one fill beat per word
@@ -776,6 +783,61 @@ assertion in ``ckd_wgt_ldl`` checks the first rule.
 delay line and the channel buffer pointers, so a solve of the flushed job
 never reaches a later one.
 
+PT-RS phase tracking
+--------------------
+
+A CP-OFDM job with PT-RS removes the common phase error (CPE) of each data
+symbol per PT-RS port. The decoder in ckd_cmd (``ckd_cmd_ptrs_rules`` and
+``ckd_cmd_ptrs_symbols``) checks the PT-RS fields, runs the l_ref count of
+each port over the 14 symbols, and broadcasts per port its symbol mask, its
+PRB count and the layers of its stream. It also removes each stream's own
+PT-RS REs from the stream's byte count.
+
+The CPE of a symbol must be known before the first data RE of that symbol is
+rotated, and a symbol of equalized data is too large to hold, so the PT-RS
+REs are read from memory a second time. ckd_dma (``ckd_dma_ptrs``) fetches
+the PT-RS REs of one symbol on read ID 3, one single-beat read per RE and
+antenna, into a PT-RS buffer of four single-port banks, one per antenna, so a
+response writes one word and the emission reads the four antennas of a
+position in one cycle. The fetch of the first PT-RS symbol starts when the job
+starts and overlaps estimation and the first weight solve, and each further
+symbol is fetched once the previous one has been sent, while the data reads of
+the symbols before it stream. ckd_dma stays busy while a fetch has reads to
+issue or outstanding, so its gate stays open through the weight phase until
+the first fetch is complete.
+
+ckd_cmd places one PT-RS command for each PT-RS symbol in the gather stream,
+ahead of the data gather of the first symbol that needs its CPE, and sends the
+same command to ckd_dmrs. On that command ckd_dma sends the buffered PT-RS
+REs to ckd_eq on the grid stream in increasing PRB and port order, followed by
+a last transfer without an RE, which is also sent when the symbol has no
+PT-RS RE. ckd_dmrs captures the uncovered reference of every PT-RS PRB of
+every port during the first estimation pass of the first DMRS symbol
+(``ckd_dmrs_ptrs``, at most 4 × 137 × 2 bits of flops) and sends the
+references of the symbol in the same order. ckd_dmrs is clocked from the
+first PT-RS command of a job to the last.
+
+ckd_eq takes a PT-RS RE only together with its reference. The RE reads the
+weights of its own PRB and runs through the port's layer lane as a data RE of
+its symbol, while the other lanes hold their operands. At the end of the lane
+its output is correlated with the conjugate reference using additions only.
+At the last transfer of the symbol each measured port's sum is normalized and
+passed through one shared CORDIC into a CPE table of 14 symbols × 4 ports.
+``ckd_eq_cpe`` then forms, before the first RE of every data symbol, the
+interpolated CPE of each layer that takes a port, with one shared multiply
+and a constant fraction table, and the layer lane subtracts it in its
+rotation phase. The first RE of a data symbol waits 7 cycles for this, and the
+first data symbol after a PT-RS symbol waits 12 cycles more, plus 11 for each
+port measured in it. Nothing of a PT-RS transfer reaches ckd_llr.
+
+In a data symbol the grid stream carries a per-layer data mask that ckd_dma
+clears for the layers of a port's stream at that port's PT-RS REs. ckd_eq and
+ckd_llr pass it on, and the LLR packer of ckd_dma skips the bytes of masked
+layers, so each stream's LLR array holds its own data REs only.
+
+A job without PT-RS issues no PT-RS command, no read on ID 3 and no stall, so
+its output and cycles are those of a job of a block without the feature.
+
 Ordering and flow control
 -------------------------
 
@@ -848,8 +910,8 @@ each unit top checks the flag against these flip-flops.
        abort the output entry is left out, because it stays offered until the
        flush while the abort empties the lanes.
    * - ckd_dmrs
-     - a command is positioned, a PRB range is emitted, a pilot waits, or a
-       sequence bank is full or being filled
+     - a command is positioned, a PRB range is emitted, a pilot waits, a
+       sequence bank is full or being filled, or a PT-RS command is served
    * - ckd_ls
      - an RE is in the pipeline or an LS or residual output waits
    * - ckd_fint
