@@ -69,7 +69,8 @@ module ckd_dma_read
 );
 
   localparam logic [LenWidth-1:0] DescLen = LenWidth'(DescBeats - 1);
-  // An eighth of the read limit is kept from the pt-rs reads, so grid bursts always find a slot.
+  // PT-RS reads leave an eighth of the read limit free, so a grid burst always finds a slot and
+  // the grid can hold as many bursts as its round trip needs.
   localparam int unsigned PtrsReads = Cfg.MaxReads - (Cfg.MaxReads + 7) / 8;
 
   // address channel
@@ -84,6 +85,7 @@ module ckd_dma_read
   logic seq_take;
   logic seq_turn_q;
   logic ptrs_take;
+  logic ptrs_room;
   logic ptrs_gap_q;
 
   // outstanding bursts
@@ -134,7 +136,8 @@ module ckd_dma_read
       !seq_take;
   assign grid_take = burst_valid_i && burst_ready_o;
   // pt-rs reads take the cycles the other clients leave, at most every other cycle
-  assign ptrs_req_ready_o = ar_free && !abort_i && read_room && ptrs_push_ready && !ptrs_gap_q &&
+  assign ptrs_room = (outstanding_o < ReadCountWidth'(PtrsReads));
+  assign ptrs_req_ready_o = ar_free && !abort_i && ptrs_room && ptrs_push_ready && !ptrs_gap_q &&
       !desc_take && !grid_take && !seq_take;
   assign ptrs_take = ptrs_req_valid_i && ptrs_req_ready_o;
 
@@ -398,8 +401,9 @@ module ckd_dma_read
 
   ptrs_reads_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ptrs_outstanding <= ReadCountWidth'(PtrsReads))
-  else $error("ckd_dma_read: pt-rs reads past their share of the limit");
+    ptrs_take |-> (outstanding_o < ReadCountWidth'(PtrsReads)) &&
+        (ptrs_outstanding < ReadCountWidth'(PtrsReads)))
+  else $error("ckd_dma_read: pt-rs read into the slots kept for the other clients");
 
   beats_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

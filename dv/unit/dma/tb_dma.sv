@@ -1453,7 +1453,6 @@ module tb_dma;
   // Abort with bursts in flight, then a clean job on the same unit. A PT-RS job is aborted
   // with PT-RS reads outstanding, or, with in_emission set, while its REs are on the grid stream.
   task automatic run_aborted_job(job_plan_t plan, int delay, string name, bit in_emission = 0);
-    bit seq_open;
     int waited;
     int ready_rate;
     @(posedge clk);
@@ -1462,13 +1461,11 @@ module tb_dma;
     plan_gathers(plan, 4);
     plan_llrs(plan, 3000, 1);
     wait_cycles(delay);
-    waited   = 0;
-    // a DFT-s-OFDM job is aborted with sequence bursts in flight
-    seq_open = !plan.dfts;
-    // a PT-RS job may finish its only fetch before any write, so it waits for the fetch alone
+    waited = 0;
+    // A DFT-s-OFDM job waits for a sequence burst in flight, which may come before any write,
+    // and a PT-RS job may finish its only fetch before any write, so both wait for that alone.
     while (plan.ptrs ? (!in_emission && read_queue[ReadIdPtrs].size() == 0) :
-           (!reads_open() || !writes_open() || !seq_open)) begin
-      seq_open = seq_open || (read_queue[ReadIdSeq].size() > 0);
+           plan.dfts ? (read_queue[ReadIdSeq].size() == 0) : (!reads_open() || !writes_open())) begin
       @(posedge clk);
       waited++;
       if (waited > TimeoutCycles) begin
@@ -1838,6 +1835,8 @@ module tb_dma;
     latency_max = 20;
     measure_rates("rate");
     measure_ptrs_fetch(64, "pt-rs fetch");
+    measure_ptrs_fetch(20, "pt-rs fetch, short round trip");
+    measure_ptrs_fetch(150, "pt-rs fetch, long round trip");
 
     // descriptor fetches and records under backpressure
     ar_ready_rate = 60;
