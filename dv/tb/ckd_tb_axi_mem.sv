@@ -511,7 +511,8 @@ module ckd_tb_axi_mem
       end
       if (rsp.r_valid && axi_req_i.r_ready) begin
         if (read_beat == 0 && read_busy) begin
-          longint unsigned trip = cycle - read_active.issue_cycle;
+          longint unsigned trip;
+          trip = cycle - read_active.issue_cycle;
           if (trip < round_trip_min[read_active.id]) round_trip_min[read_active.id] = trip;
           if (trip > round_trip_max[read_active.id]) round_trip_max[read_active.id] = trip;
           round_trip_sum[read_active.id] += trip;
