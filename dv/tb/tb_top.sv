@@ -369,6 +369,14 @@ module tb_top;
     repeat (4) @(posedge clk);
   endtask
 
+  // The tests are spread over several initial blocks. Every task call is inlined, and one
+  // block holding all of them became a single C++ coroutine that the compiler took half an
+  // hour to optimize.
+  localparam int TestGroups = 8;
+  bit test_started = 0;
+  int groups_done = 0;
+  int groups_missed = 0;
+
   initial begin
     power_on();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_reset";
@@ -386,52 +394,116 @@ module tb_top;
     else begin
       apply_reset(5);
       wait_cycles(10);
-      case (test_name)
-        "reg_reset": test_reg_reset();
-        "reg_access": test_reg_access();
-        "invalid_desc": test_invalid_desc();
-        "ring_wrap": test_ring_wrap();
-        "queue_full": test_queue_full();
-        "slot_ready": test_slot_ready();
-        "cring_full": test_cring_full();
-        "abort_queued": test_abort_queued();
-        "abort_running": test_abort_running();
-        "abort_miss": test_abort_miss();
-        "abort_bus_error": test_abort_bus_error();
-        "read_error": test_read_error();
-        "fatal_fetch": test_fatal_fetch();
-        "fatal_record": test_fatal_record();
-        "fatal_fetch_race": test_fatal_fetch_race();
-        "disable": test_disable();
-        "unexpected": test_unexpected();
-        "reset_traffic": test_reset_traffic();
-        "coef_busy": test_coef_busy();
-        "gates_idle": test_gates_idle();
-        "case": test_case();
-        "reset_solo": test_reset_solo();
-        "coef_job": test_coef_job();
-        "light_load": test_light_load();
-        "abort_commit": test_abort_commit();
-        "disable_running": test_disable_running();
-        "abort_in_flight": test_abort_in_flight();
-        "seq_read_error": test_seq_read_error();
-        "llr_write_error": test_llr_write_error();
-        "prb_position": test_prb_position();
-        "held_beat_job_end": test_held_beat_job_end();
-        "held_beat_abort": test_held_beat_abort();
-        "irq_wrap": test_irq_wrap();
-        "abort_sweep": test_abort_sweep(0);
-        "abort_sweep_queued": test_abort_sweep(1);
-        "flush_sweep": test_flush_sweep();
-        "ptrs_validation": test_ptrs_validation();
-        "ptrs_order": test_ptrs_order();
-        "ptrs_abort": test_ptrs_abort();
-        "ptrs_round_trip": test_ptrs_round_trip();
-        default: fail($sformatf("unknown test %s", test_name));
-      endcase
+      test_started = 1;
+      wait (groups_done == TestGroups);
+      if (groups_missed == TestGroups) fail($sformatf("unknown test %s", test_name));
     end
     wait_cycles(20);
     finish_test();
+  end
+
+  initial begin
+    wait (test_started);
+    case (test_name)
+      "reg_reset": test_reg_reset();
+      "reg_access": test_reg_access();
+      "invalid_desc": test_invalid_desc();
+      "ring_wrap": test_ring_wrap();
+      "queue_full": test_queue_full();
+      "slot_ready": test_slot_ready();
+      "cring_full": test_cring_full();
+      "abort_queued": test_abort_queued();
+      default: groups_missed++;
+    endcase
+    groups_done++;
+  end
+
+  initial begin
+    wait (test_started);
+    case (test_name)
+      "abort_running": test_abort_running();
+      "abort_miss": test_abort_miss();
+      "abort_bus_error": test_abort_bus_error();
+      "read_error": test_read_error();
+      "fatal_fetch": test_fatal_fetch();
+      "fatal_record": test_fatal_record();
+      "fatal_fetch_race": test_fatal_fetch_race();
+      "disable": test_disable();
+      default: groups_missed++;
+    endcase
+    groups_done++;
+  end
+
+  initial begin
+    wait (test_started);
+    case (test_name)
+      "unexpected": test_unexpected();
+      "reset_traffic": test_reset_traffic();
+      "coef_busy": test_coef_busy();
+      "gates_idle": test_gates_idle();
+      "case": test_case();
+      default: groups_missed++;
+    endcase
+    groups_done++;
+  end
+
+  initial begin
+    wait (test_started);
+    case (test_name)
+      "reset_solo": test_reset_solo();
+      "coef_job": test_coef_job();
+      "light_load": test_light_load();
+      "abort_commit": test_abort_commit();
+      "disable_running": test_disable_running();
+      "abort_in_flight": test_abort_in_flight();
+      default: groups_missed++;
+    endcase
+    groups_done++;
+  end
+
+  initial begin
+    wait (test_started);
+    case (test_name)
+      "seq_read_error": test_seq_read_error();
+      "llr_write_error": test_llr_write_error();
+      "prb_position": test_prb_position();
+      "held_beat_job_end": test_held_beat_job_end();
+      "held_beat_abort": test_held_beat_abort();
+      "irq_wrap": test_irq_wrap();
+      default: groups_missed++;
+    endcase
+    groups_done++;
+  end
+
+  initial begin
+    wait (test_started);
+    case (test_name)
+      "abort_sweep": test_abort_sweep(0);
+      "abort_sweep_queued": test_abort_sweep(1);
+      "flush_sweep": test_flush_sweep();
+      "ptrs_validation": test_ptrs_validation();
+      default: groups_missed++;
+    endcase
+    groups_done++;
+  end
+
+  initial begin
+    wait (test_started);
+    case (test_name)
+      "ptrs_order": test_ptrs_order();
+      "ptrs_abort": test_ptrs_abort();
+      default: groups_missed++;
+    endcase
+    groups_done++;
+  end
+
+  initial begin
+    wait (test_started);
+    case (test_name)
+      "ptrs_round_trip": test_ptrs_round_trip();
+      default: groups_missed++;
+    endcase
+    groups_done++;
   end
 
 endmodule
