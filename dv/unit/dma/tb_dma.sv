@@ -1763,8 +1763,9 @@ module tb_dma;
   endtask
 
   // reset in mid-traffic, the memory model with it, then traffic from the first cycle
-  task automatic run_reset_mid_job(job_plan_t plan, int delay, string name);
+  task automatic run_reset_mid_job(job_plan_t plan, int delay, string name, bit in_fetch = 0);
     desc_req_t d;
+    int waited;
     @(posedge clk);
     job <= job_from_plan(plan);
     @(posedge clk);
@@ -1772,6 +1773,16 @@ module tb_dma;
     plan_llrs(plan, 2000, 1);
     descriptor_and_records(2);
     wait_cycles(delay);
+    // a PT-RS job is reset with PT-RS reads outstanding
+    waited = 0;
+    while (in_fetch && read_queue[ReadIdPtrs].size() == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > TimeoutCycles) begin
+        fail($sformatf("%s: no pt-rs read in flight before the reset", name));
+        break;
+      end
+    end
     rst_n <= 1'b0;
     @(posedge clk);
     gather_queue.delete();
@@ -2007,6 +2018,15 @@ module tb_dma;
       run_reset_mid_job(plan, $urandom_range(800, 50), $sformatf("reset %0d", n));
       plan = random_plan(0);
       run_job(plan, 3, 500, $sformatf("after reset %0d", n));
+    end
+
+    // reset inside a PT-RS fetch, then a clean PT-RS job
+    begin
+      job_plan_t plan;
+      do plan = ptrs_plan(1, 2); while (ptrs_union(plan) == 0);
+      run_reset_mid_job(plan, $urandom_range(200, 20), "reset in a pt-rs fetch", 1);
+      plan = ptrs_plan(0, 3);
+      run_job(plan, 0, 300, "pt-rs after reset");
     end
 
     // error responses, each reported once
