@@ -282,7 +282,11 @@ task automatic run_ptrs_abort(ptrs_abort_e point, job_output_t solo);
         fail($sformatf("%s: PT-RS read %0d of the aborted job presented after the abort", what, i));
         break;
       end
-    compare_ptrs_reads({what, ", first job"}, prefix, mem.ptrs_read_beats, 0);
+    begin
+      longint unsigned first_reads[$];
+      for (int i = 0; i < taken; i++) first_reads.push_back(mem.ptrs_read_beats[i]);
+      compare_ptrs_reads({what, ", first job"}, prefix, first_reads, 0);
+    end
     compare_ptrs_reads({what, ", next job"}, want_second, mem.ptrs_read_beats, taken);
   end
   if (pilots.delivered(1) != pilots.expected_count(1))
