@@ -216,3 +216,73 @@ design, with the make target that ran them.
        273 runs to its end, checked bit for bit against the fixed-point model
        and with an error below −55 dB against ``numpy.fft``, with two seeds.
      - Passes, 53 of 53 sizes (``make -C dv/unit/tdec test``).
+
+PT-RS phase tracking
+--------------------
+
+The PT-RS addition had the same review before its RTL, by a reviewer with no
+part in it who read the requirements and the whole plan. The findings keep
+the labels below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 24 7 23 22 18
+
+   * - Label
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Last result
+   * - PR-1
+     - Symbols between the segment's DMRS and a PT-RS symbol on its far side
+       took a CPE measured across the DMRS. With DMRS at 2, 5, 8 and 11 and
+       L = 2, symbols 3, 6 and 9 took the CPE from the far side of their own
+       DMRS, and a drift of 0.1 rad per symbol tripled their phase error.
+     - high
+     - The segment's DMRS symbols are reference points with a CPE of 0.
+       CP-OFDM interpolates between the nearest reference points on either
+       side and holds beyond the outermost.
+     - Top-level case ``case_ptrs_drift`` (DMRS at 2, 5, 8, 11 with L = 2, at
+       2 and 11 with L = 4, and a drift that wraps the interpolation) against
+       the fixed-point model; ckd_eq bench drift cases, which compare every
+       interpolated CPE; model tests ``test_ptrs_phase``.
+     - RESULT_PR1
+   * - PR-2
+     - A one-PRB job with K = 2 and k_ref^RB = 1 passed validation with no
+       PT-RS PRB in the allocation. The PT-RS gather read nothing and sent no
+       last transfer, and ckd_eq waited for ever.
+     - high
+     - k_ref^RB must be below N_RB mod K where that is not zero, else below
+       K. Every PT-RS gather, an empty one included, ends with its last
+       transfer, and a zero correlation sum gives a CPE of 0.
+     - Top-level test ``ptrs_validation`` (k_ref^RB at and past its limit at
+       N_RB 1, 2, 3 and 273 with K 2 and 4); ckd_cmd_decode bench; the empty
+       PT-RS symbol in the ckd_dma and ckd_eq benches. The rule leaves every
+       valid port at least one PRB, so no valid job has an empty PT-RS
+       symbol and the top-level case cannot be built.
+     - RESULT_PR2
+   * - PR-3
+     - Sparse single-beat PT-RS reads issued between the weight solve and the
+       data pass pushed use case 6 past 100,000 cycles at a read round trip
+       above about 51 cycles (105,300 at 64).
+     - high
+     - PT-RS REs are fetched one symbol ahead on read ID 3 into a one-symbol
+       buffer while the data reads stream, and ckd_eq spends one cycle per
+       PT-RS RE.
+     - Top-level case ``case_ptrs_uc6`` against 90,000 cycles with the
+       memory settings of use case 1, and ``ptrs_round_trip`` at a fixed read
+       round trip of 64 cycles.
+     - RESULT_PR3
+   * - PR-4
+     - (N_group, N_samp) = (8, 2) passed the range checks but is no row of
+       the group pattern table, and PT-RS fields of the other waveform were
+       accepted.
+     - low
+     - Validation checks the pair against the rows of the table and rejects
+       the PT-RS fields of the other waveform (codes ``PTRS_PATTERN`` and
+       ``PTRS_WAVEFORM``).
+     - Top-level test ``ptrs_validation`` and cases ``case_ptrs_pattern`` and
+       ``case_ptrs_invalid`` (every pair outside the table, each
+       cross-waveform field); ckd_cmd_decode bench.
+     - RESULT_PR4

@@ -19,6 +19,13 @@ Features not built
   placement, so the recovery and removal checks of the synchronized reset are
   timed only in the unit layouts.
 
+* PT-RS phase tracking of DFT-s-OFDM jobs. The descriptor fields are decoded
+  and validated (codes 17, 21, 26 and 27), but the reference samples, the CPE
+  correction in ckd_tdec and the byte count without PT-RS samples are not
+  built. A valid DFT-s-OFDM job with ``ptrs_dfts.enable`` set therefore runs
+  as a job without PT-RS, so its PT-RS samples are demapped and written as
+  data. The model refuses such a job, so no case runs one.
+
 Failing tests
 -------------
 
@@ -89,8 +96,48 @@ Missed targets
   RE position per cycle needs. Sharing them would halve the rate of pass 2 or
   detection, about 6,500 cycles more for pass 2 of use case 1.
 
+* The float model without CPE correction must show at least ten times the
+  raw BER of the corrected model on the phase-noise channel. The four-layer
+  definition ``ptrs_four_layers`` shows 4.8 times (49,224 against 10,238 bit
+  errors), while ``ptrs_two_layers`` shows 12.7 times (``make accuracy``,
+  model side). The correction is complete there: on a 96-PRB subset the
+  corrected errors (5,097) match the same draws without phase noise (5,248),
+  so the ratio is set by the error floor of the four-layer channel.
+
 Weaknesses
 ----------
+
+* The PT-RS reference stream is held to the ckd_eq gate by the assertion in
+  ``ckd_top`` in every simulation. GATE_PROOF_TEXT
+* ckd_cmd keeps ckd_dmrs clocked from the first PT-RS command of a job to the
+  last, so in a job with L = 1 ckd_dmrs is clocked through most of
+  detection, although it works only while it sends references.
+* ckd_dma fetches the next PT-RS symbol only after the previous one has been
+  sent, and a PT-RS read waits behind the 16-beat grid bursts. At a 64-cycle
+  read round trip the fetch of 274 REs on four antennas takes about 4,300
+  cycles in the ckd_dma bench, longer than the 3,276 cycles of a data
+  symbol, so use case 6 waits for PT-RS data between symbols (74,454 cycles
+  at that round trip, against 90,000).
+* ckd_eq stalls the first RE of every data symbol of a PT-RS job for 7
+  cycles, and for 12 more plus 11 per measured port after each PT-RS symbol,
+  while it forms the interpolated CPE values.
+* The split of ckd_eq into ckd_eq and ckd_eq_meta was checked by the ckd_eq
+  bench, whose outputs and cycles are identical before and after, and by the
+  eq mutant rows. A yosys equivalence check did not finish in 15 minutes
+  (5,843 of 16,696 equivalences proved, none failed).
+* ckd_wgt_seq still starts its run on its first clocked edge after a flush.
+  The assertion ``weights_wait_for_estimation`` in ckd_cmd_seq checks that
+  ckd_wgt stays idle, with its gate closed, until the weight window of the
+  running job, which the PT-RS commands do not change.
+* Validation leaves every valid PT-RS port at least one PRB, so no valid job
+  has a PT-RS symbol without PT-RS REs. The empty PT-RS gather is tested in
+  the ckd_dma and ckd_eq benches only.
+* The interpolation fraction table is checked bit for bit by the ckd_eq
+  bench, which compares every interpolated CPE. A one-LSB error in it does
+  not reach the LLRs, because ckd_sincos resolves phases in steps of 64 LSB,
+  so the top-level cases cannot see it.
+* A PT-RS reference carries its port and symbol but not its PRB, so the join
+  assertion in ckd_eq would miss a misaligned pair that keeps the port order.
 
 * The held-beat tests never hold the grid read address channel, so the
   "pass 1" abort point of ``held_beat_abort`` can land after pass 2 bursts

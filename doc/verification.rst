@@ -340,8 +340,8 @@ Results are given under `Netlist runs`_.
 Top-level tests
 ---------------
 
-``make tb-test`` runs 112 tests: 29 runs of the directed tests, 31 runs of
-the tests built on model cases and the 52 model cases. Seeds are those of
+``make tb-test`` runs 129 tests: 30 runs of the directed tests, 36 runs of
+the tests built on model cases and the 63 model cases. Seeds are those of
 ``dv/tb/run_tests.py``, and a test with several seeds runs as
 ``<test>.<seed>``.
 
@@ -623,6 +623,50 @@ Case                            Exercises
 ``dfts_back_to_back``           CP-OFDM and DFT-s-OFDM jobs in turn, among them one-PRB jobs
                                 of both kinds and a 256QAM mapping type B job, so ckd_tdec is
                                 gated and flushed between jobs of both kinds
+==============================  ==============================================================
+
+PT-RS tests
+~~~~~~~~~~~
+
+The PT-RS cases run like every model case, so the LLR images, records and
+pilots of each job are held to the fixed-point model. The model inserts PT-RS
+as TS 38.211 section 6.4.1.2 gives it for CP-OFDM, and a case channel can add
+a common phase error per symbol and stream (``phase``: ``uniform`` within a
+bound, or a ``drift`` per symbol). The testbench also holds every read on ID 3
+to the list of PT-RS beats that it derives from the descriptor, in order.
+
+==============================  ==============================================================
+Case or test                    Exercises
+==============================  ==============================================================
+``ptrs_density``                K 2 and 4, L 1, 2 and 4, one to four ports on different
+                                layers, with their k_ref^RE and k_ref^RB varied
+``ptrs_streams``                two co-scheduled streams with a port each, whose PT-RS REs
+                                stay data for the other stream, and two ports of different
+                                streams on one subcarrier
+``ptrs_dmrs``                   double-symbol DMRS, mapping types A and B, one to four DMRS
+                                positions and data in DMRS symbols
+``ptrs_prb_edges``              1, 2, 3 and 273 PRBs at both carrier edges with a nonzero
+                                N_grid^start
+``ptrs_drift``                  a linear phase drift with DMRS at 2, 5, 8, 11 and L = 2, at 2
+                                and 11 with L = 4, with one position, and a drift that wraps
+                                the interpolation (PR-1)
+``ptrs_cpe_uniform``            a common phase error within 0.2 rad per symbol, two and four
+                                layers
+``ptrs_invalid``,               every PT-RS validation code at its limit and past it, each
+``ptrs_pattern``                (N_group, N_samp) pair outside the group pattern table
+``ptrs_uc6``                    use case 6, held to 90,000 cycles like use case 1 (PR-3)
+``ptrs_validation``             the PT-RS rules at and past each limit from descriptors the
+                                test builds, k_ref^RB at N_RB 1, 2, 3 and 273 with K 2 and 4
+                                (PR-2), the cross-waveform fields (PR-4), with the record code
+                                and no grid read for an invalid job
+``ptrs_order``                  a PT-RS job after a job without PT-RS and the reverse, each
+                                equal to its solo run
+``ptrs_abort``                  an abort while PT-RS reads are held in flight, an abort during
+                                detection after a drawn number of PT-RS reads, and a read error
+                                on ID 3; the next job equals its solo run and the aborted job's
+                                PT-RS reads are a prefix of its own list
+``ptrs_round_trip``             use case 6 at a fixed read round trip of 64 cycles and full
+                                bandwidth, reporting the job's cycles
 ==============================  ==============================================================
 
 Unit bench checks
@@ -1652,6 +1696,10 @@ Results
    ==============================  ==============================================  ======================
    Use case 1 job, 90,000 cycles   78,959 cycles from descriptor fetch to record   ``tb-test``,
                                                                                    ``case_full_band_uc1``
+   Use case 6 job, 90,000 cycles   79,917 cycles from descriptor fetch to record   ``tb-test``,
+                                                                                   ``case_ptrs_uc6``
+   Use case 6 at a 64-cycle read   74,454 cycles, reported                         ``tb-test``,
+   round trip                                                                      ``ptrs_round_trip``
    Use case 3 unit-cycles, 15 %    8.1 % of use case 1                             ``tb-test``,
                                                                                    ``light_load``
    24-PRB job at PRB 0, 124, 249   5,830, 5,827 and 5,815 cycles, unit counters    ``tb-test``,
@@ -1660,7 +1708,7 @@ Results
                                    run, no write outside the LLR regions and the   ``abort_in_flight``
                                    completion ring, 5 abort points for each of 4
                                    seeds
-   Model cases, 1 LSB              all 52 cases within 1 LSB of the fixed-point    ``tb-test``
+   Model cases, 1 LSB              all 63 cases within 1 LSB of the fixed-point    ``tb-test``
                                    model
    Job after an abort or flush     identical to the model and to the solo run at   ``tb-abort-sweep``
                                    all 1,901 abort points of 16 runs, every job
@@ -1672,9 +1720,9 @@ Results
                                    model case under two seeds
    Model tests                     254 tests pass                                  ``model-test``
    Model SINR, 0.5 dB              fixed-point against float, 0.06 dB worst        ``model-test``
-   RTL SINR, 0.5 dB                0.13 dB worst of 44 layers                      ``accuracy-test``
+   RTL SINR, 0.5 dB                0.13 dB worst of 46 layers                      ``accuracy-test``
    RTL SINR, 0.5 dB                0.10 dB worst of 672 layers                     ``accuracy``
-   LLR signs, 99.5 %               99.95 % lowest of 21 layers where the float     ``accuracy-test``
+   LLR signs, 99.5 %               99.95 % lowest of 23 layers where the float     ``accuracy-test``
                                    raw BER is below 1 %, 16 in four-layer jobs
    LLR signs, 99.5 %               99.91 % lowest of 237 layers where the float    ``accuracy``
                                    raw BER is below 1 %, 177 in four-layer jobs

@@ -50,6 +50,12 @@ completion rings in memory and an AXI4-Lite register file.
   low-PAPR sequences that firmware writes to memory (read on their own AXI ID
   into a two-bank sequence RAM) and the transform decoder (IDFT up to 3,240
   points).
+- PT-RS phase tracking of CP-OFDM jobs: up to four PT-RS ports with K 2 or 4
+  and L 1, 2 or 4, PT-RS symbols by the l_ref procedure, PT-RS REs read again
+  on their own AXI ID one symbol ahead, a common phase error per port and
+  symbol, interpolated between the segment's reference points and removed in
+  the equalizer, and LLR streams without their own PT-RS REs. Jobs without
+  PT-RS run as before.
 
 The known issues chapter lists what does not work yet.
 
@@ -131,10 +137,12 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Figure | Value | Measured by |
 |---|---|---|
 | Use case 1 job (273 PRBs, 4 layers, 256QAM), limit 90,000 cycles | 78,959 cycles | `make tb-test`, `case_full_band_uc1` |
+| Use case 6 job (use case 1 with one PT-RS port per UE, K = 2, L = 1), limit 90,000 cycles | 79,917 cycles | `make tb-test`, `case_ptrs_uc6` |
+| Use case 6 at a fixed read round trip of 64 cycles | 74,454 cycles | `make tb-test`, `ptrs_round_trip` |
 | Use case 3 against use case 1 enabled unit-cycles, limit 15 % | 8.1 % | `make tb-test`, `light_load` |
 | One 24-PRB job at PRB 0, 124 and 249 of a 273-PRB carrier | 5,830, 5,827 and 5,815 cycles, unit counters within 15 cycles | `make tb-test`, `prb_position` |
 | Use case 5, the job after an abort with bursts in flight against its solo run | identical LLR image and record, no write outside the LLR regions, 5 abort points for each of 4 seeds | `make tb-test`, `abort_in_flight` |
-| LLRs and records of every model case against the fixed-point model | within 1 LSB on all 52 cases, 112 tests | `make tb-test` |
+| LLRs and records of every model case against the fixed-point model | within 1 LSB on all 63 cases, 129 tests | `make tb-test` |
 | Every model case under two seeds of random initial values | identical records and memory images | `make tb-init` |
 | Use case 2, RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 672 layers | `make accuracy` |
 | Use case 2, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 237 layers, 177 in four-layer jobs | `make accuracy` |
