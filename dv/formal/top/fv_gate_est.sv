@@ -25,13 +25,20 @@ module fv_gate_est
 
   assign end_offered = u_cmd.u_seq.gather_valid_q &&
       (u_cmd.u_seq.gather_q.pass == PassEst2) && u_cmd.u_seq.gather_q.last_of_pass;
-  assign est_offered = u_cmd.u_seq.gather_valid_q && (u_cmd.u_seq.gather_q.pass != PassData);
+  assign est_offered = u_cmd.u_seq.gather_valid_q &&
+      (u_cmd.u_seq.gather_q.pass inside {PassEst1, PassEst2});
 
   // decoder stages in flight
-  logic [3:0] decode_stages;
+  logic [6:0] decode_stages;
 
   assign decode_stages = {
-    u_cmd.u_seq.decode_valid_q, u_cmd.u_decode.valid_s1, u_cmd.u_decode.valid_s2, u_cmd.u_decode.valid_o
+    u_cmd.u_seq.decode_valid_q,
+    u_cmd.u_decode.valid_s1,
+    u_cmd.u_decode.valid_s2,
+    u_cmd.u_decode.valid_s3,
+    u_cmd.u_decode.valid_s4,
+    u_cmd.u_decode.valid_s5,
+    u_cmd.u_decode.valid_s6
   };
 
   always_ff @(posedge clk_i) begin
@@ -67,8 +74,7 @@ module fv_gate_est
       decode_single : assert ((decode_stages & (decode_stages - 1'b1)) == '0);
       decode_start_in_load : assert (!u_cmd.u_seq.decode_valid_q || (u_cmd.u_seq.state_q == SeqLoad));
       decode_in_decode :
-      assert (!(u_cmd.u_decode.valid_s1 || u_cmd.u_decode.valid_s2 || u_cmd.u_decode.valid_o) ||
-          (u_cmd.u_seq.state_q == SeqDecode));
+      assert ((decode_stages[5:0] == '0) || (u_cmd.u_seq.state_q == SeqDecode));
     end
   end
 

@@ -22,6 +22,7 @@ module fv_gate_inv
   localparam int unsigned SegmentEntries = 15;
 
   logic [SegmentEntries-1:0] segment_data_stored;
+  logic [SegmentEntries-1:0] segment_ptrs_stored;
 
   for (genvar entry = 0; entry < SegmentEntries; entry++) begin : g_segment
     logic [4:0] offset;
@@ -31,6 +32,8 @@ module fv_gate_inv
         5'(entry + SegmentEntries - u_dma.u_gather.u_segments.g_flop.read_pointer_q);
     assign segment_data_stored[entry] = (offset < u_dma.u_gather.u_segments.g_flop.stored_q) &&
         (u_dma.u_gather.u_segments.g_flop.storage_q[entry].info.pass == PassData);
+    assign segment_ptrs_stored[entry] = (offset < u_dma.u_gather.u_segments.g_flop.stored_q) &&
+        (u_dma.u_gather.u_segments.g_flop.storage_q[entry].info.pass == PassPtrs);
   end
 
   // gather pipeline of ckd_dma
@@ -50,6 +53,31 @@ module fv_gate_inv
       (u_dma.u_gather.segment_valid && (u_dma.u_gather.segment_out.info.pass == PassData)) ||
       (segment_data_stored != '0) ||
       (u_dma.u_gather.out_valid_q && (u_dma.u_gather.out_q.pass == PassData));
+
+  // ckd_dma_gather never takes a PassPtrs command, so no stage holds one
+  logic gather_ptrs_held;
+
+  assign gather_ptrs_held =
+      (u_dma.u_gather.a_valid_q && (u_dma.u_gather.a_cmd_q.pass == PassPtrs)) ||
+      (u_dma.u_gather.b_valid_q && (u_dma.u_gather.b_cmd_q.pass == PassPtrs)) ||
+      (u_dma.u_gather.c_valid_q && (u_dma.u_gather.c_cmd_q.pass == PassPtrs)) ||
+      (u_dma.u_gather.d_valid_q && (u_dma.u_gather.d_info_q.pass == PassPtrs)) ||
+      (u_dma.u_gather.e_valid_q && (u_dma.u_gather.e_info_q.pass == PassPtrs)) ||
+      (u_dma.u_gather.segment_valid && (u_dma.u_gather.segment_out.info.pass == PassPtrs)) ||
+      (segment_ptrs_stored != '0) ||
+      (u_dma.u_gather.out_valid_q && (u_dma.u_gather.out_q.pass == PassPtrs));
+
+  // pt-rs commands of ckd_cmd_seq and the units that serve them
+  logic gather_ptrs_offered;
+  logic pilot_ptrs_offered;
+  logic dmrs_ptrs_busy;
+  logic detect_window;
+
+  assign gather_ptrs_offered = u_cmd.u_seq.gather_valid_q &&
+      (u_cmd.u_seq.gather_q.pass == PassPtrs);
+  assign pilot_ptrs_offered = u_cmd.u_seq.pilot_valid_q && (u_cmd.u_seq.pilot_q.pass == PassPtrs);
+  assign dmrs_ptrs_busy = u_dmrs.u_ptrs.send_busy_q || u_dmrs.u_ptrs.u_skid.out_valid_q;
+  assign detect_window = u_cmd.u_seq.detect_window;
 
   // sequence commands and spans of ckd_dma
   logic sequence_held;
@@ -222,6 +250,21 @@ module fv_gate_inv
       data_after_est : assert (!gather_data_held || est_done);
       data_command_after_est :
       assert (!(u_cmd.u_seq.gather_valid_q && (u_cmd.u_seq.gather_q.pass == PassData)) || est_done);
+
+      // pt-rs runs in detection only
+      gather_pass_kept : assert (u_cmd.u_seq.gather_pass_q != PassPtrs);
+      pilot_pass_kept : assert (u_cmd.u_seq.pilot_pass_q inside {PassEst1, PassEst2});
+      gather_no_ptrs : assert (!gather_ptrs_held);
+      ptrs_command_after_est : assert (!gather_ptrs_offered || est_done);
+      ptrs_issued_after_est :
+      assert ((u_cmd.u_seq.ptrs_issued_q == '0) || (run_window && est_done));
+      ptrs_pilots_follow :
+      assert ((u_cmd.u_seq.pilot_ptrs_issued_q & ~u_cmd.u_seq.ptrs_issued_q) == '0);
+      ptrs_pilot_after_est : assert (!pilot_ptrs_offered || est_done);
+      dma_ptrs_command_after_est : assert (!u_dma.u_ptrs.cmd_valid_q || (run_window && est_done));
+      dma_ptrs_output_pass :
+      assert (!u_dma.u_ptrs.out_valid_q || (u_dma.u_ptrs.out_q.pass == PassPtrs));
+      dmrs_ptrs_in_detect : assert (!dmrs_ptrs_busy || detect_window);
     end
   end
 

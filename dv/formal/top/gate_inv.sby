@@ -17,7 +17,7 @@ gate_rest: abc pdr
 
 [script]
 read_rtlil gate_inv_cut.il
-select -set open n:*u_fv_gate_check.grid_est_clocked n:*u_fv_gate_check.pilot_clocked n:*u_fv_gate_check.slope_clocked n:*u_fv_gate_check.ls_clocked n:*u_fv_gate_check.resid_clocked n:*u_fv_gate_check.resid_est_clocked n:*u_fv_gate_check.chan_clocked n:*u_fv_gate_check.ptrs_ref_clocked
+select -set open n:*u_fv_gate_check.grid_est_clocked n:*u_fv_gate_check.pilot_clocked n:*u_fv_gate_check.slope_clocked n:*u_fv_gate_check.ls_clocked n:*u_fv_gate_check.resid_clocked n:*u_fv_gate_check.resid_est_clocked n:*u_fv_gate_check.chan_clocked
 select -set unproven n:*u_fv_gate_inv.sequence_idle_outside
 gate_inv: chformal -remove @open @unproven
 gate_rest: select -set proven t:$check r:FLAVOR=assert %i @open @unproven %u %d
