@@ -909,12 +909,12 @@ proof`_). The other proofs are described in the sections named in the table.
                             ``fint_slope_once``, under   smtbmc yices, 1,800 s each
                             the job and pilot order
                             rules
-   ``top`` gate_inv         15 gate assertions with      k-induction to depth 6           PASS in 41 s (``make -C
+   ``top`` gate_inv         16 gate assertions with      k-induction to depth 6           PASS in 56 s (``make -C
                             invariants (`Gate                                             dv/formal/top formal-inv
                             property`_)                                                   INV_TASKS=gate_inv``)
    ``top`` gate_rest        the other 7 and one          abc pdr, 1,800 s                 FAIL: undecided at pdr frame 36,
                             invariant                                                     none proved (``formal-inv``)
-   ``top`` est_chain        grid_est and ls              k-induction to depth 6           PASS in 150 s at 1.39 GB
+   ``top`` est_chain        grid_est and ls              k-induction to depth 6           PASS in 43 s
                             (`Estimation streams`_)                                       (``make -C dv/formal/top
                                                                                           formal-est``)
    ``top`` est_order        slope and chan as well       k-induction to depth 6           PASS in 52 s, resting on the
@@ -955,7 +955,7 @@ proof`_). The other proofs are described in the sections named in the table.
                                                                                           dv/formal/top formal-phase``)
    =======================  ===========================  ===============================  ===================================
 
-Of the 22 gate assertions, gate_inv and est_chain prove 17 unbounded, and the
+Of the 23 gate assertions, gate_inv and est_chain prove 18 unbounded, and the
 traces of cover_grid_est and cover_ls show the est_chain assumptions free of
 contradiction. Those of pilot, slope, resid, resid_est and chan are not
 proven. The gate property holds in every simulation through the concurrent
@@ -1064,8 +1064,9 @@ Light job limit
 
 The interface chapter (Jobs) limits a light job to 740 cycles from the write
 response of DRING_PROD to that of its record. ``fv_top.sv`` with ``LightJob``
-allows every light descriptor, with memory waits of at most 2 cycles, and
-``LightPlaced`` fixes one of them. The doorbell falls in step 28, so a run of
+allows every light descriptor without PT-RS, with memory waits of at most 2
+cycles, and ``LightPlaced`` fixes one of them. The PT-RS group is fixed at zero,
+so the limit is not proven for a light job with PT-RS. The doorbell falls in step 28, so a run of
 ``light.sby`` to depth 772 decides the bound in frame 769. The late tasks
 (``LateCount`` 700) expect to fail, and their trace would show a light job
 that both completes and comes within 40 cycles of the limit. ``LIGHT_LIMIT``
@@ -1080,7 +1081,7 @@ and 13 for the record, 718 in all.
 Gate property
 ~~~~~~~~~~~~~
 
-``fv_gate_check.sv`` holds one assertion per inter-unit stream of ckd_top, 22
+``fv_gate_check.sv`` holds one assertion per inter-unit stream of ckd_top, 23
 in all, each stating that the stream is not valid while its consumer's clock
 enable is low. Every clock enable depends on the unit's own idle flag and on
 phase flags that other units' streams set, so the cone of any one assertion is
@@ -1090,7 +1091,7 @@ the whole control model.
 ``fv_gate_inv`` into ckd_top, which reads the phase flags of ckd_cmd_seq and
 the unit state by hierarchical reference, ``fv_fifo_inv`` into every ckd_fifo
 and ``fv_skid_inv`` into every ckd_skid. The model holds 4 harness
-assumptions, 22 gate assertions and 169 invariants, 131 of them from the FIFO
+assumptions, 23 gate assertions and 184 invariants, 136 of them from the FIFO
 and skid checkers, and every invariant is proven with the gate assertions.
 gate_rest assumes what gate_inv proves, which is sound because that proof
 depends on nothing that gate_rest proves. ``make -C dv/formal/top
@@ -1108,7 +1109,13 @@ gather, desc_req, record, pilot_cmd    proven       ckd_cmd_seq offers gather an
 grid_data                              proven       each ckd_fifo's occupancy agrees with its
                                                     pointers; a data gather held anywhere in
                                                     ckd_cmd_seq or ckd_dma_gather implies
-                                                    est_done_q
+                                                    est_done_q; ckd_dma_gather holds no PT-RS
+                                                    entry, and ckd_dma_ptrs holds a command
+                                                    only after est_done_q
+ptrs_ref                               proven       ckd_cmd_seq issues PT-RS commands only
+                                                    after est_done_q, and ckd_dmrs_ptrs sends
+                                                    references only inside the detection
+                                                    window of ckd_cmd_seq
 eq_llr, eq_tdec                        proven       ckd_eq holds entries only after est_done_q
                                                     and inside the run window; every ckd_skid
                                                     fills its skid entry only behind its
@@ -1311,14 +1318,15 @@ Harness in simulation
 builds, with the parameters of the completion proof, of the gate proof and of
 the light model. ``fv_sim_tb.sv`` drives the clock and the free inputs of
 ``fv_top`` from a seed, and every assumption stays active except the one that
-holds the clock input low for the formal model. The 22 gate assertions are
+holds the clock input low for the formal model. The 23 gate assertions are
 bound beside the RTL's own, and the completion build also checks
-``record_in_bound``. The completion build runs ``SIM_SEEDS`` (40) and the
+``record_in_bound``. The builds run with Verilator's optimization off
+(``-O0``), because with it the build of this model exceeded 19 GB. The completion build runs ``SIM_SEEDS`` (40) and the
 gate build ``SIM_GATE_SEEDS`` (10) seeds in each of three memory modes: never
 stalling, always stalling to its limit, and stalling at random.
 
 In the completion build a run is one job, drawn over the legal ranges within
-the assumptions, half of the seeds favouring long allocations, three or four
+the assumptions but without PT-RS, half of the seeds favouring long allocations, three or four
 positions, 256QAM, and rows and an LLR stream across 4 KB. The record's tag,
 status, end-of-slot flag and byte counts are checked against the descriptor,
 the interrupt against its ``irq`` flag, and every unit but ckd_cmd must be
@@ -1326,8 +1334,7 @@ gated within 64 cycles of the record. ``SIM_OPTIONS=--sweep`` adds every legal
 DMRS configuration and allocation (7,112), each with 256QAM and every row
 split at 4 KB, and ``--focus`` reruns the slowest of them with other seeds. In
 the gate build new descriptors, legal three times in four, and random register
-writes arrive at random times. ``make formal-sim`` completes 104 jobs in its
-30 gate runs, 48 of them OK, and fails if none is OK. It also runs four jobs
+writes arrive at random times. The gate build fails if none of its jobs is OK. It also runs four jobs
 that each break one assumption and fails unless each stops on it. The summary
 is in ``build/formal_sim/latency.txt``. In the light build
 ``record_in_bound_sva`` holds 120 seeded light jobs to 740 cycles, and they
@@ -1365,7 +1372,7 @@ Proof          Assertions in the RTL
                ``ok_record_after_report`` in ckd_cmd_seq
 unit lemmas    the lemmas of `Unit lemmas`_ at the end of ckd_ls, ckd_fint,
                ckd_dmrs and ckd_dma_gather
-``top`` gate   the 22 assertions at the end of ``ckd_top``
+``top`` gate   the 23 assertions at the end of ``ckd_top``
 =============  ===================================================================
 
 ``stream_address_in_order`` states the write-once property for every beat:
@@ -1690,7 +1697,10 @@ Not run
 * ``make coverage`` measures the top-level tests only. The unit benches are
   not in its figures, and toggle coverage has not been measured on the
   present RTL.
-* The gate proof leaves five of 22 assertions unproven, cover_slope has no
+* ``make formal-sim`` fails. Every build crashes with a segmentation fault
+  in the evaluation of ckd_eq_meta under seed 3 of the random initial values,
+  in all three memory modes, while the other seeds pass.
+* The gate proof leaves five of 23 assertions unproven, cover_slope has no
   trace, cover_chan and est_lemmas have not been run in their present form,
   and the completion bound and the light job limit are undecided (see `Proof results`_). The top-level tasks outside ``formal-ci`` are not part of
   ``make test`` because of their run time.

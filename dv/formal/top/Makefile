@@ -21,9 +21,9 @@ phase_PARAMS       := -G Completion=1 -G MaxPrbs=1 -G MaxWait=2 -G RecordCheck=0
 PROOFS ?= inv est gate completion
 
 # assertions of fv_gate_check.sv that formal-inv leaves open, one sby task each; the other
-# fifteen (gather desc_req record pilot_cmd seq_fill chan_req chan_rsp cov_req cov_rsp weights
-# grid_data eq_llr eq_tdec tdec_llr llr) can be named here too
-GATE_ASSERTIONS ?= grid_est pilot slope ls resid resid_est chan ptrs_ref
+# sixteen (gather desc_req record pilot_cmd seq_fill chan_req chan_rsp cov_req cov_rsp weights
+# grid_data ptrs_ref eq_llr eq_tdec tdec_llr llr) can be named here too
+GATE_ASSERTIONS ?= grid_est pilot slope ls resid resid_est chan
 GATE_JOBS ?= 2
 
 .PHONY: formal formal-gate formal-completion formal-light formal-light-placed formal-phase formal-undefined formal-inv formal-est sim clean
@@ -140,8 +140,9 @@ SIM_SOURCES    := fv_axi_mem.sv fv_lite_script.sv fv_top.sv fv_gate_check.sv fv_
 	sim/fv_sim_tb.sv
 SIM_SEEDS      ?= 40
 SIM_GATE_SEEDS ?= 10
+# Verilator optimization is off (-O0) because it took the build past 19 GB on this model
 SIM_FLAGS      := --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
-	--x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module fv_sim_tb
+	--x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module fv_sim_tb -O0
 SIM_MACROS     := $(wildcard $(ROOT)/dv/macros/*.v $(ROOT)/dv/macros/*.f)
 SIM_BINS       := $(SIM_BUILD)/completion/Vfv_sim_tb $(SIM_BUILD)/gate/Vfv_sim_tb \
 	$(SIM_BUILD)/light/Vfv_sim_tb

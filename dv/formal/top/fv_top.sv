@@ -78,7 +78,8 @@ module fv_top
   end
 
   // light job class: the fixed fields are constants rather than assumptions, so that the
-  // model folds them, and the free fields are restricted below
+  // model folds them, and the free fields are restricted below. The PT-RS group is fixed at
+  // zero, so the light bound is not proven for a light job with PT-RS.
   function automatic desc_t light_fixed();
     desc_t job;
     job = '0;

@@ -154,7 +154,8 @@ module fv_sim_tb
   endfunction
 
   // a descriptor that passes every validation rule; heavy jobs favour long allocations,
-  // many positions, 256QAM and bursts split at 4 KB
+  // many positions, 256QAM and bursts split at 4 KB. The PT-RS group stays zero, so no legal
+  // job carries PT-RS.
   function automatic desc_t legal_desc(int unsigned max_prbs, bit heavy);
     desc_t job;
     int unsigned qm_choice;
