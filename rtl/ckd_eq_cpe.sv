@@ -288,13 +288,14 @@ module ckd_eq_cpe
   assign measuring_o = pending_q;
 
   // cpe table, one entry per symbol and port
-  phase16_t [SymbolsPerSlot-1:0][MaxPtrsPorts-1:0] table_q;
+  // unpacked, so that a simulator drops a write through a symbol index of 14 or 15
+  phase16_t [MaxPtrsPorts-1:0] table_q[SymbolsPerSlot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_q <= '0;
+      table_q <= '{default: '0};
     end else if (flush_i || clear_i) begin
-      table_q <= '0;
+      table_q <= '{default: '0};
     end else if (angle_write) begin
       table_q[angle_symbol_q][angle_port_q] <= angle_value;
     end

@@ -181,7 +181,9 @@ module ckd_eq_meta
   logic [EntryWidth-1:0] drift_entry_q;
   logic [EntryWidth-1:0] ptrs_entry_q;
   sc_t ptrs_k_q;
-  ptrs_meta_t [Entries-1:0] ptrs_meta_q;
+  // unpacked, so that a simulator drops a write through an entry index past the last entry
+  // instead of writing beyond the array
+  ptrs_meta_t ptrs_meta_q[Entries];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
