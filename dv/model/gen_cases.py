@@ -292,6 +292,13 @@ def write_case(out, memory, config, seed, outcome):
     with open(out / "pilots.txt", "w") as handle:
         for t in outcome.pilots:
             handle.write(f"{t[0]} {t[1]} {t[2]} {t[3]} {t[4]:x} {t[5]:x} {t[6]:x} {t[7]:x}\n")
+    # measured CPE per job, port and PT-RS symbol, for the phase-wrap cover bins
+    cpe_lines = [f"{job} {port} {symbol} {value}"
+                 for job, detail in enumerate(outcome.details)
+                 for port, symbols in sorted(detail.get("cpe", {}).items())
+                 for symbol, value in sorted(symbols.items())]
+    if cpe_lines:
+        (out / "ptrs_cpe.txt").write_text("\n".join(cpe_lines) + "\n")
 
 
 def main():
