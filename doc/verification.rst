@@ -1427,28 +1427,35 @@ Mutant table
 ------------
 
 The full table, with the old and new text of every row, is
-``dv/mutants/mutants.tsv``. It holds 68 rows, 50 control and 18 datapath.
+``dv/mutants/mutants.tsv``. It holds 80 rows, 56 control and 24 datapath.
+Rows m88 to m99 were drawn over the lines that PT-RS phase tracking added or
+changed in ckd_cmd, the decoder, ckd_dma, ckd_dmrs and ckd_eq
+(``draw.py --since`` with the commit that fixed the PT-RS interfaces in
+``ckd_pkg``, two rows a unit and one more for the two units with the most
+candidates), alternately from control and
+datapath lines. ckd_llr changed too, but none of its changed lines is a
+candidate.
 
 .. table:: Mutant rows by unit (``make mutants``)
 
    ==============  ====  ======  ==========  ======  ==================
    Unit            Rows  Killed  Equivalent  Waived  Bench
    ==============  ====  ======  ==========  ======  ==================
-   ckd_cmd         4     4                           ``dv/unit/cmd``
-   ckd_cmd_decode  2     2                           ``dv/unit/decode``
-   ckd_dma         6     6                           ``dv/unit/dma``
-   ckd_dmrs        3     3                           ``dv/unit/dmrs``
+   ckd_cmd         6     6                           ``dv/unit/cmd``
+   ckd_cmd_decode  4     4                           ``dv/unit/decode``
+   ckd_dma         9     9                           ``dv/unit/dma``
+   ckd_dmrs        5     5                           ``dv/unit/dmrs``
    ckd_ls          3     3                           ``dv/unit/ls``
    ckd_fint        10    9                   1       ``dv/unit/fint``
    ckd_tint        5     4                   1       ``dv/unit/tint``
    ckd_cov         6     5       1                   ``dv/unit/cov``
    ckd_wgt         11    11                          ``dv/unit/wgt``
-   ckd_eq          5     4       1                   ``dv/unit/eq``
+   ckd_eq          8     7       1                   ``dv/unit/eq``
    ckd_tdec        3     3                           ``dv/unit/tdec``
    ckd_llr         6     6                           ``dv/unit/llr``
    leaf library    4     4                           ``dv/unit/lib``,
                                                      ``dv/unit/fint``
-   total           68    64      2           2
+   total           80    76      2           2
    ==============  ====  ======  ==========  ======  ==================
 
 m38 and m40 carry an ``eqy`` proof. They change a saturating compare (``>``
@@ -1485,6 +1492,10 @@ abort and flush sweeps at 120 points and seeds 1 to 8 (bench ``dv/tb/sweep``).
    m50, m55 to m57, m60 to m65  written for the lane and SRAM   none
                                 select assertions
    m66 to m78                   written for the idle rule       none
+   m88 to m99                   ``draw.py --since 6629e4e       none
+                                --units cmd decode dma dmrs
+                                eq llr --per-unit 2 --extra
+                                2``
    ===========================  ==============================  =============
 
 The first draw took two rows from each of twelve groups (ckd_cmd split into
@@ -1507,19 +1518,19 @@ Coverage figures
    Unit          Line            Branch
    ============  ==============  ==============
    ckd_top       100.0 % (1)     no branch
-   ckd_cmd       99.6 % (255)    100.0 % (250)
-   ckd_dma       100.0 % (192)   100.0 % (202)
-   ckd_dmrs      100.0 % (78)    100.0 % (94)
-   ckd_ls        98.6 % (74)     98.0 % (100)
+   ckd_cmd       98.4 % (320)    99.7 % (286)
+   ckd_dma       99.6 % (283)    100.0 % (312)
+   ckd_dmrs      100.0 % (105)   100.0 % (118)
+   ckd_ls        98.6 % (74)     97.0 % (100)
    ckd_fint      98.1 % (160)    95.0 % (200)
    ckd_tint      100.0 % (74)    100.0 % (96)
    ckd_cov       95.5 % (110)    98.5 % (134)
-   ckd_wgt       97.9 % (331)    94.1 % (322)
-   ckd_eq        100.0 % (80)    92.1 % (126)
+   ckd_wgt       97.9 % (331)    94.7 % (322)
+   ckd_eq        97.4 % (155)    95.1 % (226)
    ckd_tdec      91.5 % (445)    92.0 % (448)
-   ckd_llr       100.0 % (123)   97.6 % (124)
-   leaf library  94.9 % (333)    95.7 % (464)
-   all RTL       96.8 % (2,256)  96.0 % (2,560)
+   ckd_llr       100.0 % (123)   97.6 % (126)
+   leaf library  94.7 % (358)    95.9 % (490)
+   all RTL       96.7 % (2,539)  96.4 % (2,858)
    ============  ==============  ==============
 
 Points left unhit by the top-level tests, and reached by unit benches where

@@ -148,8 +148,8 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Use case 2, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 237 layers, 177 in four-layer jobs | `make accuracy` |
 | Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
 | ckd_wgt solve interval, limit 32 cycles | 32 cycles | `make unit-test` |
-| Line and branch coverage, target 90 % | 96.8 % and 96.0 %, every unit at 90 % or more | `make coverage` |
-| Mutants | 64 killed, 2 proved equivalent, 2 waived, of 68 | `make mutants` |
+| Line and branch coverage, target 90 % | 96.7 % and 96.4 %, every unit at 90 % or more | `make coverage` |
+| Mutants | 76 killed, 2 proved equivalent, 2 waived, of 80 | `make mutants` |
 | Gate assertions proved unbounded | 17 of 22 | `make formal` |
 | Completion bound of a one-PRB job, 1,100 cycles | undecided (stopped unfinished in the deciding frame 1,129, at 13.8 GB) | `make -C dv/formal/top formal-completion` |
 | Completion of a light job (interface chapter), limit 740 cycles | undecided by proof (one-hour timeout in the deciding frame 769, at 6.0 GB); 682 to 708 cycles over 120 seeded jobs | `make -C dv/formal/top formal-light`, `make formal-sim` |
