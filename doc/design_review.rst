@@ -247,7 +247,9 @@ the labels below.
        2 and 11 with L = 4, and a drift that wraps the interpolation) against
        the fixed-point model; ckd_eq bench drift cases, which compare every
        interpolated CPE; model tests ``test_ptrs_phase``.
-     - RESULT_PR1
+     - ``case_ptrs_drift`` passes (``make tb-test``). The ckd_eq bench passes
+       seeds 1 to 3 (``make -C dv/unit/eq test``), and the model tests pass
+       (``make model-test``).
    * - PR-2
      - A one-PRB job with K = 2 and k_ref^RB = 1 passed validation with no
        PT-RS PRB in the allocation. The PT-RS gather read nothing and sent no
@@ -261,7 +263,8 @@ the labels below.
        PT-RS symbol in the ckd_dma and ckd_eq benches. The rule leaves every
        valid port at least one PRB, so no valid job has an empty PT-RS
        symbol and the top-level case cannot be built.
-     - RESULT_PR2
+     - ``ptrs_validation`` passes (``make tb-test``), and the decode, ckd_dma
+       and ckd_eq benches pass (``make unit-test``).
    * - PR-3
      - Sparse single-beat PT-RS reads issued between the weight solve and the
        data pass pushed use case 6 past 100,000 cycles at a read round trip
@@ -273,7 +276,8 @@ the labels below.
      - Top-level case ``case_ptrs_uc6`` against 90,000 cycles with the
        memory settings of use case 1, and ``ptrs_round_trip`` at a fixed read
        round trip of 64 cycles.
-     - RESULT_PR3
+     - ``case_ptrs_uc6`` completes in 79,917 cycles, and ``ptrs_round_trip``
+       reports 74,454 cycles at a 64-cycle round trip (``make tb-test``).
    * - PR-4
      - (N_group, N_samp) = (8, 2) passed the range checks but is no row of
        the group pattern table, and PT-RS fields of the other waveform were
@@ -285,4 +289,6 @@ the labels below.
      - Top-level test ``ptrs_validation`` and cases ``case_ptrs_pattern`` and
        ``case_ptrs_invalid`` (every pair outside the table, each
        cross-waveform field); ckd_cmd_decode bench.
-     - RESULT_PR4
+     - ``ptrs_validation``, ``case_ptrs_pattern`` and ``case_ptrs_invalid``
+       pass (``make tb-test``), and the decode bench passes (``make
+       unit-test``).

@@ -135,7 +135,8 @@ within a 32-byte beat. Only the REs of the job's PRB range and symbols are read.
 
 In a CP-OFDM job with PT-RS, the PT-RS REs of every PT-RS symbol are read once
 more, before the symbol's data. Each PT-RS RE of each antenna in use is one
-single-beat read on ID 3, even where two REs share a beat. The PT-RS REs of a
+single-beat read on ID 3, even where two REs share a beat, and an RE that
+carries the PT-RS of two ports is read once for each port. The PT-RS REs of a
 symbol are read in the order in which they reach the equalizer (see `PT-RS`_),
 antenna by antenna for each RE. PT-RS symbols are read in increasing order, a
 symbol's reads may start while the data reads of earlier symbols are still

@@ -107,8 +107,10 @@ Missed targets
 Weaknesses
 ----------
 
-* The PT-RS reference stream is held to the ckd_eq gate by the assertion in
-  ``ckd_top`` in every simulation. GATE_PROOF_TEXT
+* The light model of the top-level proofs fixes the PT-RS fields of its
+  descriptor at zero, so the light job limit is not proven for a job with
+  PT-RS. The legal jobs that ``make formal-sim`` draws carry no PT-RS either.
+  Only the free descriptors of its gate build set the PT-RS fields at random.
 * ckd_cmd keeps ckd_dmrs clocked from the first PT-RS command of a job to the
   last, so in a job with L = 1 ckd_dmrs is clocked through most of
   detection, although it works only while it sends references.

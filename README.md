@@ -61,18 +61,24 @@ The known issues chapter lists what does not work yet.
 
 ## Release
 
-This is version 1.0 of the block (the ID register reads 0x434B4410). It
-contains every feature above, and with it:
+The ID register reads 0x434B4410, version 1.0. PT-RS phase tracking is being
+added. Its CP-OFDM half is in this RTL, and its DFT-s-OFDM half is not built
+yet, so the version stays 1.0 until both are complete. Version 1.0 was
+released with:
 
 - the synthesized netlists in simulation: each of the 11 unit netlists and
   the netlist of the top's own logic, in place of its RTL, passes the
   `one_prb` model case against the model (`gate-sim-<part>-tb`) and leaves
   reset from X with every control output known (`gate-sim-<part>-reset`),
   all under `make gate-sim`;
-- the `make synth` figures of this RTL in the results table and the synthesis
+- the `make synth` figures of its RTL in the results table and the synthesis
   chapter;
 - ckd_cmd and ckd_dmrs laid out and routed clean at 2.78 ns (`make pnr`);
 - no data corruption or hang in the known issues.
+
+The netlist runs, the whole-block `make synth` figures and the layouts have
+not been run again on the RTL with PT-RS. The units that PT-RS changed were
+synthesized alone (synthesis chapter).
 
 These stay listed in the known issues:
 
@@ -80,7 +86,7 @@ These stay listed in the known issues:
   1,555,643 cells would need about 14 GB in Icarus and more in Verilator;
 - undecided proofs: the completion bound of a one-PRB job (1,100 cycles), the
   light job limit of the interface chapter (740 cycles, checked in
-  simulation), the pass 2 bound, and five of the 22 gate assertions (pilot,
+  simulation), the pass 2 bound, and five of the 23 gate assertions (pilot,
   slope, resid, resid_est and chan), which hold in every simulation;
 - the size and leakage budget of the architecture;
 - layout of the units over 40,000 cells and of the whole block.
@@ -150,7 +156,7 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | ckd_wgt solve interval, limit 32 cycles | 32 cycles | `make unit-test` |
 | Line and branch coverage, target 90 % | 96.7 % and 96.4 %, every unit at 90 % or more | `make coverage` |
 | Mutants | 76 killed, 2 proved equivalent, 2 waived, of 80 | `make mutants` |
-| Gate assertions proved unbounded | 17 of 22 | `make formal` |
+| Gate assertions proved unbounded | 18 of 23 | `make formal` |
 | Completion bound of a one-PRB job, 1,100 cycles | undecided (stopped unfinished in the deciding frame 1,129, at 13.8 GB) | `make -C dv/formal/top formal-completion` |
 | Completion of a light job (interface chapter), limit 740 cycles | undecided by proof (one-hour timeout in the deciding frame 769, at 6.0 GB); 682 to 708 cycles over 120 seeded jobs | `make -C dv/formal/top formal-light`, `make formal-sim` |
 | Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL, the whole ckd_top not run | `make gate-sim` |
