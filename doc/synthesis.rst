@@ -130,7 +130,9 @@ Results
 -------
 
 The figures below come from ``make synth`` with the settings and constraints
-above. Cells count every instance, macros included, and registers count
+above, on the RTL of version 1.0 before PT-RS phase tracking. The units that
+PT-RS changed were synthesized alone afterwards (`Units with PT-RS`_), and the
+whole block has not been synthesized again. Cells count every instance, macros included, and registers count
 edge-triggered flops. The top's own logic (the two flops of the reset
 synchronizer, ten clock gates and 23 other cells) is left out of the unit rows
 and counted in the total. A whole run with ``SYNTH_JOBS=2`` takes about
@@ -304,6 +306,69 @@ of its lane multipliers, 50 cells deep. No reset net reaches a data pin.
      - 782.4
      - 50
      - ``u_wgt/u_build.u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build.g_lane[2].k2_q[30]$_DFFE_PP_/D``
+
+Units with PT-RS
+~~~~~~~~~~~~~~~~
+
+Each unit that PT-RS phase tracking changed was synthesized once as a top of
+its own with ``make synth SYNTH_TOPS=<unit>`` at 2.78 ns. Every one meets
+setup and hold before placement. The last column gives the same unit inside
+``ckd_top`` of version 1.0 for comparison.
+
+.. list-table:: Units with PT-RS, alone (``make synth SYNTH_TOPS=...``)
+   :header-rows: 1
+   :widths: 14 14 12 10 16 14 20
+
+   * - Unit
+     - Cells
+     - Registers
+     - Macros
+     - Worst setup slack (ps)
+     - Worst hold slack (ps)
+     - Version 1.0 cells, registers
+   * - ckd_cmd
+     - 46,253
+     - 7,026
+     - 3
+     - 1,026.3
+     - 27.8
+     - 32,453, 5,802
+   * - ckd_dma
+     - 72,882
+     - 7,187
+     - 56
+     - 624.5
+     - 35.3
+     - 64,411, 5,942
+   * - ckd_dmrs
+     - 29,581
+     - 2,524
+     - 2
+     - 1,012.0
+     - 27.8
+     - 21,307, 1,306
+   * - ckd_eq
+     - 199,979
+     - 9,921
+     - 28
+     - 534.0
+     - 52.3
+     - 186,390, 7,284
+   * - ckd_llr
+     - 118,658
+     - 5,027
+     - 0
+     - 488.3
+     - 75.9
+     - 120,527, 4,991
+
+The growth of ckd_cmd is the PT-RS decode, of ckd_dma the 12 fakeram7_256x32
+macros of the PT-RS buffer with its fetch and emission, of ckd_dmrs the
+1,216-bit reference store, and of ckd_eq the CPE table (896 bits), the PT-RS
+entries and the correlation sums. The worst register-to-register path of
+ckd_cmd runs into the PT-RS command mask of ckd_cmd_seq (1,482.5 ps). The
+whole-block figures above, and so the size budget, do not yet include these
+units.
 
 Memory choices
 --------------
