@@ -1744,6 +1744,13 @@ Results
                                    raw BER is below 1 %, 16 in four-layer jobs
    LLR signs, 99.5 %               99.91 % lowest of 237 layers where the float    ``accuracy``
                                    raw BER is below 1 %, 177 in four-layer jobs
+   PT-RS RTL SINR, 0.5 dB          0.11 dB worst of 288 layers of the two PT-RS    ``accuracy``
+                                   definitions
+   PT-RS LLR signs, 99.5 %         99.91 % lowest of 111 layers where the float    ``accuracy``
+                                   raw BER is below 1 %, 54 in four-layer jobs
+   CPE correction, 10 times the    12.7 times for ``ptrs_two_layers``, 4.8 times   ``accuracy``
+   raw BER without it              for ``ptrs_four_layers`` (missed, known
+                                   issues)
    ckd_wgt interval, 32 cycles     32 cycles in all five runs                      ``unit-test``,
                                                                                    ``dv/unit/wgt``
    ckd_tdec sizes                  53 of 53 bit-exact and below −55 dB             ``unit-test``,
@@ -1752,6 +1759,11 @@ Results
 
 Not run
 -------
+
+* On the RTL with PT-RS, ``make accuracy`` ran only its two PT-RS
+  definitions. The figures of the other definitions, ``make tb-abort-sweep``
+  and ``make gate-sim`` in this chapter were measured on the RTL of version
+  1.0 and have not been run again.
 
 * ``make coverage`` measures the top-level tests only. The unit benches are
   not in its figures, and toggle coverage has not been measured on the
