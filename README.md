@@ -152,8 +152,8 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Every model case under two seeds of random initial values | identical records and memory images | `make tb-init` |
 | Use case 2, RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 672 layers | `make accuracy` |
 | Use case 2, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 237 layers, 177 in four-layer jobs | `make accuracy` |
-| Use case 6 accuracy (use case 2 channel with a common phase error within 0.2 rad), RTL SINR report against the float model, limit 0.5 dB | 0.11 dB worst of 288 layers | `make accuracy`, PT-RS definitions |
-| Use case 6 accuracy, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 111 layers | `make accuracy`, PT-RS definitions |
+| PT-RS accuracy (use case 2 channel with a common phase error within 0.2 rad), RTL SINR report against the float model, limit 0.5 dB | 0.11 dB worst of 288 layers | `make accuracy`, PT-RS definitions |
+| PT-RS accuracy, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 111 layers | `make accuracy`, PT-RS definitions |
 | Float raw BER without CPE correction against with it, limit 10 times | 12.7 times with two layers, 4.8 times with four (missed, known issues) | `make accuracy`, PT-RS definitions |
 | Fixed-point model SINR against the float model, limit 0.5 dB | 0.06 dB | `make model-test` |
 | ckd_wgt solve interval, limit 32 cycles | 32 cycles | `make unit-test` |
