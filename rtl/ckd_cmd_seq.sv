@@ -275,17 +275,21 @@ module ckd_cmd_seq
     end
   end
 
-  // lowest pending symbol
-  assign ptrs_next = ptrs_pending & (~ptrs_pending + 1'b1);
-
-  always_comb begin
-    ptrs_symbol = '0;
+  // symbol number of a one-hot symbol mask
+  function automatic logic [SymbolWidth-1:0] symbol_of(input symbol_mask_t one_hot);
+    logic [SymbolWidth-1:0] symbol_number;
+    symbol_number = '0;
     for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
-      if (ptrs_next[symbol]) begin
-        ptrs_symbol = SymbolWidth'(symbol);
+      if (one_hot[symbol]) begin
+        symbol_number = SymbolWidth'(symbol);
       end
     end
-  end
+    return symbol_number;
+  endfunction
+
+  // lowest pending symbol
+  assign ptrs_next = ptrs_pending & (~ptrs_pending + 1'b1);
+  assign ptrs_symbol = symbol_of(ptrs_next);
 
   assign ptrs_now = (gather_pass_q == PassData) && ((ptrs_pending & ptrs_needed) != '0);
 
@@ -326,15 +330,7 @@ module ckd_cmd_seq
   assign pilot_ptrs_next = pilot_ptrs_pending & (~pilot_ptrs_pending + 1'b1);
   assign pilot_ptrs_load = issuing && pilot_done_q && (pilot_ptrs_pending != '0) &&
       (!pilot_valid_q || pilot_cmd_ready_i);
-
-  always_comb begin
-    pilot_ptrs_symbol = '0;
-    for (int unsigned symbol = 0; symbol < SymbolsPerSlot; symbol++) begin
-      if (pilot_ptrs_next[symbol]) begin
-        pilot_ptrs_symbol = SymbolWidth'(symbol);
-      end
-    end
-  end
+  assign pilot_ptrs_symbol = symbol_of(pilot_ptrs_next);
 
   always_comb begin
     if (ptrs_now) begin
