@@ -24,7 +24,11 @@ def match(pattern, text, where):
     return found
 
 
-def timing(path):
+CORNERS = ("WC", "BC")
+PATHS = [f"{check} {corner}" for check in ("setup", "hold", "recovery", "removal") for corner in CORNERS]
+
+
+def timing(path, routed):
     text = read(path)
     if not text.rstrip().endswith("end of report"):
         raise ReportError(f"{path} is incomplete")
@@ -32,13 +36,18 @@ def timing(path):
     area = match(rf"^cells (\d+), cell area {NUMBER} um2, macros (\d+), macro area {NUMBER} um2, "
                  rf"core area {NUMBER} um2, utilization {NUMBER} %$", text, path)
     figures["area"] = area.groups()
-    figures["setup"] = match(rf"^setup WC worst {NUMBER} ps, total {NUMBER} ps$", text, path).groups()
-    figures["hold"] = match(rf"^hold BC worst {NUMBER} ps$", text, path).group(1)
-    for kind in ("setup WC", "hold BC", "recovery WC", "recovery BC", "removal WC", "removal BC"):
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            worst, total = match(rf"^{check} {corner} worst {NUMBER} ps, total {NUMBER} ps$", text, path).groups()
+            figures[f"{check} {corner} worst"] = (float(worst), float(total))
+    for kind in PATHS:
         line = match(rf"^{kind} path (.*)$", text, path).group(1)
-        if not re.fullmatch(rf"{NUMBER} ps, depth \d+, \S+ -> \S+", line):
+        found = re.fullmatch(rf"{NUMBER} ps, depth \d+, \S+ -> \S+", line)
+        if not found:
             raise ReportError(f"{path}: cannot parse the {kind} path '{line}'")
-        figures[kind] = line
+        figures[kind] = (float(found.group(1)), line)
+    if routed:
+        figures["unrouted"] = int(match(r"^unrouted nets (\d+)$", text, path).group(1))
     return figures
 
 
@@ -67,29 +76,41 @@ def drc(path):
 def summary(work, design, stage):
     reports = work / "reports/asap7" / design / "base"
     logs = work / "logs/asap7" / design / "base"
-    cts = timing(reports / "4_cts_timing.rpt")
-    if stage == "cts":
-        final = cts
-        violations = "not routed at this stage"
-        watts = power(reports / "4_cts_final.rpt", "cts final")
-    else:
-        final = timing(reports / "6_finish_timing.rpt")
+    routed = stage == "finish"
+    cts = timing(reports / "4_cts_timing.rpt", False)
+    if routed:
+        final = timing(reports / "6_finish_timing.rpt", True)
         violations = drc(logs / "5_2_route.json")
         watts = power(reports / "6_finish.rpt", "finish")
+    else:
+        final = cts
+        watts = power(reports / "4_cts_final.rpt", "cts final")
+
+    failures = []
+    lines = [f"{design}, after {stage}"]
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            worst, total = final[f"{check} {corner} worst"]
+            lines.append(f"  {check} {corner:<10} worst {worst} ps, total {total} ps")
+            if worst < 0:
+                failures.append(f"{check} at {corner} {worst} ps")
+    for when, figures in (("cts", cts), ("route", final))[:2 if routed else 1]:
+        for kind in PATHS:
+            lines.append(f"  {kind:<12} {when:<5} {figures[kind][1]}")
+            if figures is final and figures[kind][0] < 0:
+                failures.append(f"{kind} path {figures[kind][0]} ps")
+    if routed:
+        lines.append(f"  unrouted nets    {final['unrouted']}")
+        lines.append(f"  routed DRC       {violations}")
+        if final["unrouted"] > 0:
+            failures.append(f"{final['unrouted']} unrouted nets")
+        if violations > 0:
+            failures.append(f"{violations} router DRC violations")
+    else:
+        lines.append("  routing          not routed at this stage")
 
     cells, cell_area, macros, macro_area, core_area, utilization = final["area"]
-    lines = [
-        f"{design}, after {stage}",
-        f"  setup WC         worst {final['setup'][0]} ps, total {final['setup'][1]} ps",
-        f"  hold BC          worst {final['hold']} ps",
-        f"  worst setup      {final['setup WC']}",
-        f"  worst hold       {final['hold BC']}",
-    ]
-    for when, figures in (("cts", cts), ("route", final))[:1 if stage == "cts" else 2]:
-        for kind in ("recovery WC", "removal BC", "recovery BC", "removal WC"):
-            lines.append(f"  {kind:<12} {when:<5} {figures[kind]}")
     lines += [
-        f"  routed DRC       {violations}",
         f"  utilization      {utilization} % of {core_area} um2",
         f"  cells            {cells}, {cell_area} um2",
         f"  macros           {macros}, {macro_area} um2",
@@ -97,18 +118,25 @@ def summary(work, design, stage):
     for corner, (internal, switching, leakage, total) in watts.items():
         lines.append(f"  power {corner}         {total * 1e3:.3f} mW (internal {internal * 1e3:.3f}, "
                      f"switching {switching * 1e3:.3f}, leakage {leakage * 1e3:.4f})")
-    return "\n".join(lines)
+    return "\n".join(lines), failures
 
 
 def main():
     if len(sys.argv) < 4 or sys.argv[2] not in ("cts", "finish"):
         sys.exit("usage: pnr_report.py WORK_HOME cts|finish DESIGN...")
     work = Path(sys.argv[1])
+    failed = False
     try:
         for design in sys.argv[3:]:
-            print(summary(work, design, sys.argv[2]))
+            text, failures = summary(work, design, sys.argv[2])
+            print(text)
+            for failure in failures:
+                print(f"pnr_report: {design} fails: {failure}", file=sys.stderr)
+            failed = failed or bool(failures)
     except (ReportError, ValueError, json.JSONDecodeError) as error:
         sys.exit(f"pnr_report: {error}")
+    if failed:
+        sys.exit(1)
 
 
 if __name__ == "__main__":

@@ -71,16 +71,35 @@ proc worst_path { kind args } {
     [get_full_name [$path_end pin]]]
 }
 
+# nets with two or more terminals and no wire
+set unrouted 0
+if { $stage == "6_finish" } {
+  foreach net [$block getNets] {
+    if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] > 1 && [$net getWire] == "NULL" } {
+      incr unrouted
+    }
+  }
+  puts $channel "unrouted nets $unrouted"
+}
+
 # data pins
 set_propagated_clock [all_clocks]
 # The reset checks are switched off here so that setup and hold are those of
 # the data pins alone, and come back on below.
 set ::sta_recovery_removal_checks_enabled 0
-puts $channel [format "setup WC worst %.1f ps, total %.1f ps" \
-  [sta::worst_slack -max -corner WC] [sta::total_negative_slack -max -corner WC]]
-puts $channel [format "hold BC worst %.1f ps" [sta::worst_slack -min -corner BC]]
-worst_path "setup WC path" -path_delay max -corner WC
-worst_path "hold BC path" -path_delay min -corner BC
+foreach corner {WC BC} {
+  puts $channel [format "setup %s worst %.1f ps, total %.1f ps" $corner \
+    [sta::worst_slack -max -corner $corner] [sta::total_negative_slack -max -corner $corner]]
+  puts $channel [format "hold %s worst %.1f ps, total %.1f ps" $corner \
+    [sta::worst_slack -min -corner $corner] [sta::total_negative_slack -min -corner $corner]]
+}
+foreach corner {WC BC} {
+  worst_path "setup $corner path" -path_delay max -corner $corner
+  worst_path "hold $corner path" -path_delay min -corner $corner
+}
 
 # synchronized reset
 set ::sta_recovery_removal_checks_enabled 1
