@@ -116,8 +116,9 @@ beat of an LLR stream, where it marks the bytes that belong to the job.
 A response with RRESP or BRESP other than OKAY is an error response (see
 `Errors`_). A response whose ID has nothing outstanding, including one that
 arrives before the handshake of its own address, is accepted and dropped, and
-sets ``STATUS.UNEXPECTED``. While the block has nothing
-outstanding its AXI4 unit may be clock gated, and RREADY and BREADY are then low.
+sets ``STATUS.UNEXPECTED``. While the block has nothing outstanding its AXI4
+unit may be clock gated, and RREADY and BREADY are then low. A response that
+arrives then waits, and is dropped when the unit is next clocked.
 
 Memory images
 -------------
@@ -176,14 +177,15 @@ aligned. The array is ordered by RE, then layer, then bit. REs are taken in
 increasing symbol order and, within a symbol, in increasing subcarrier order,
 skipping REs that carry DMRS or belong to a CDM group without data, and
 skipping the PT-RS REs of every PT-RS port of the stream (see `PT-RS`_). A
-PT-RS RE of another stream's port is data for this stream. The layers of a
-stream are taken in increasing layer index. Each LLR is a signed byte
-whose format is given in the numerics chapter. The number of bytes of stream
-*s* is the number of data REs times the stream's layer count times its
-modulation order Qm, and is reported in the record. The data REs of a stream
-are counted for that stream alone, so two streams of one job can differ in
-their count when PT-RS is present. Every byte of the array is
-written exactly once per job and no other byte is written.
+PT-RS RE of another stream's port is data for this stream. In a DFT-s-OFDM job
+the REs of a data symbol are the IDFT output samples, in increasing n as the
+numerics chapter numbers them. The layers of a stream are taken in increasing
+layer index. Each LLR is a signed byte whose format is given in the numerics
+chapter. The number of bytes of stream *s* is the number of data REs times the
+stream's layer count times its modulation order Qm, and is reported in the
+record. The data REs of a stream are counted for that stream alone, so two
+streams of one job can differ in their count when PT-RS is present. Every byte
+of the array is written exactly once per job and no other byte is written.
 
 Descriptor ring
 ~~~~~~~~~~~~~~~
@@ -192,8 +194,10 @@ The descriptor ring holds ``2^DRING_LOG2`` descriptors of 256 bytes from
 ``DRING_BASE``, which is 256-byte aligned. Firmware writes descriptors at
 ``DRING_PROD`` and then advances ``DRING_PROD``. The block fetches at
 ``DRING_CONS``. The ring is empty when the two are equal, so firmware keeps at
-most ``2^DRING_LOG2 - 1`` descriptors in it. Index arithmetic is modulo
-``2^DRING_LOG2``.
+most ``2^DRING_LOG2 - 1`` descriptors in it. A slot belongs to the block until
+the record of its descriptor is written. Firmware rewrites a slot, and counts
+the ring's room, only from the oldest descriptor without a record. Index
+arithmetic is modulo ``2^DRING_LOG2``.
 
 Completion ring
 ~~~~~~~~~~~~~~~
@@ -480,7 +484,8 @@ A record is 16 little-endian 32-bit words (``ckd_pkg::record_t``).
    * - 0x0C
      - 31:0
      - ``job_cycles``
-     - Cycles from the request of the descriptor fetch to the record write request, saturating
+     - Cycles from the cycle in which ``DRING_CONS`` moves past the job's index
+       to the record write request, saturating
    * - 0x10 + 4s
      - 31:0
      - ``llr_bytes[s]``
@@ -690,10 +695,11 @@ ckd_cmd counter counts every cycle, so it serves as a time base.
 
 The coefficient banks hold the FIR used across pilots. Coefficient *t* (0 to 6)
 of set *c* (0 to 15) in bank *b* (0 or 1) is at ``0x400 + 0x200 b + 0x20 c +
-4 t``, a signed Q1.15 value in bits 15:0. Word 7 of each set reads as zero and
-ignores writes. The set for a pilot is chosen by how many pilots lie to its
-left and to its right inside the allocation, as given in the numerics chapter.
-A job uses the contents of its bank at the time it runs.
+4 t``, a signed Q1.15 value in bits 15:0. Bits 31:16 read as zero and ignore
+writes. Word 7 of each set reads as zero, and a write to it is ignored with
+OKAY. The set for a pilot is chosen by how many pilots lie to its left and to
+its right inside the allocation, as given in the numerics chapter. A job uses
+the contents of its bank at the time it runs.
 
 Operation
 ---------
@@ -794,7 +800,7 @@ antennas and streams to those in use.
      - The DMRS table has an entry for the mapping type, duration and additional positions, and every DMRS symbol lies inside the allocation; type A with l0 = 3 has at most 2 additional positions; a double symbol has at most 1; the allocation keeps at least one data RE
    * - 6
      - ``LAYERS_ANTENNAS``
-     - ``num_layers`` and ``num_antennas`` are 1 to 4, and layers do not exceed antennas
+     - ``num_layers`` is 1 to ``Cfg.NumLayers``, ``num_antennas`` is 1 to ``Cfg.NumAntennas``, and layers do not exceed antennas
    * - 7
      - ``MODULATION``
      - Every layer's Qm is 1, 2, 4, 6 or 8
@@ -947,10 +953,11 @@ Errors
      - Fatal, see below
 
 A fatal error sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL``. No new
-descriptor fetch is requested from the cycle of the error response on, and a
-fetch requested before it is still read and its beats are dropped. The running
-job is drained as for an abort and writes no record, queued descriptors are
-discarded without records, and no further record is written.
+descriptor fetch is issued from the cycle of the error response on. A fetch
+issued before it is still read, possibly with its AR 0 request after the error
+response, and its beats are dropped. The running job is drained as for an
+abort and writes no record, queued descriptors are discarded without records,
+and no further record is written.
 ``DRING_CONS`` is set back to the ring index of the oldest descriptor that has
 no record, so firmware knows which jobs to resubmit. ``IDLE`` is set when every
 outstanding transaction has its response. While ``FATAL`` is set, writes of 1
@@ -960,13 +967,14 @@ clears ``FATAL`` and enables the block again.
 Disable
 ~~~~~~~
 
-Clearing ``ENABLE`` stops fetching. The running job finishes and writes its
-record. Queued jobs that have not started are discarded without records, and
-``DRING_CONS`` is set back to the ring index of the oldest of them, so that
-setting ``ENABLE`` again fetches them again. ``IDLE`` is set when no job runs,
-the queue is empty and every outstanding transaction has its response. To
-drop the discarded jobs, firmware rewrites the ring registers while the block
-is idle.
+Clearing ``ENABLE`` stops the issue of fetches. A fetch issued before the clear
+is still read, possibly with its AR 0 request after the clear, and its beats
+are dropped. The running job finishes and writes its record. Queued jobs that
+have not started are discarded without records, and ``DRING_CONS`` is set back
+to the ring index of the oldest of them, so that setting ``ENABLE`` again
+fetches them again. ``IDLE`` is set when no job runs, the queue is empty and
+every outstanding transaction has its response. To drop the discarded jobs,
+firmware rewrites the ring registers while the block is idle.
 
 Reset
 ~~~~~

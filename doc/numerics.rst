@@ -606,9 +606,14 @@ RSRP and SINR report -128 dB.
 **Rank deficiency and zero loading.** A pivot at or below zero is treated as a
 zero pivot, its reciprocal is zero and its column of L is zero, so the solve
 stays finite. With diag_load = 0 and an all-zero grid, A = 0, t = -15 and every
-pivot is zero. Firmware should load the diagonal with at least the expected
-noise floor, because X saturates at 40 bits when the smallest eigenvalue of An
-falls below about 2^2.
+pivot is zero. X saturates at 40 bits when the smallest eigenvalue of An falls
+below about 2^2, and R, in units of 64 grid LSB², is coarse when the noise is
+small. The accuracy limits of use case 2 (SINR report within 0.5 dB of the
+float model, and 99.5 % of LLR signs in agreement with it where its raw BER is
+below 1 %) were met with the data of each layer received at an RMS of 2,048
+LSB per antenna and with diag_load 4. Firmware should load the diagonal with at
+least 4 units and with at least the expected noise power per antenna in units
+of R.
 
 **Saturated input.** Every stage saturates as stated. The sums that are stated
 exact cannot overflow for any 16-bit grid.

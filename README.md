@@ -150,8 +150,8 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Use case 5, the job after an abort with bursts in flight against its solo run | identical LLR image and record, no write outside the LLR regions, 5 abort points for each of 4 seeds | `make tb-test`, `abort_in_flight` |
 | LLRs and records of every model case against the fixed-point model | within 1 LSB on all 63 cases, 129 tests | `make tb-test` |
 | Every model case under two seeds of random initial values | identical records and memory images | `make tb-init` |
-| Use case 2, RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 672 layers | `make accuracy` |
-| Use case 2, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 237 layers, 177 in four-layer jobs | `make accuracy` |
+| Use case 2 (each layer's data at 2,048 LSB RMS per antenna, diag_load 4), RTL SINR report against the float model, limit 0.5 dB | 0.10 dB worst of 672 layers | `make accuracy` |
+| Use case 2 at the same level and loading, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 237 layers, 177 in four-layer jobs | `make accuracy` |
 | PT-RS accuracy (use case 2 channel with a common phase error within 0.2 rad), RTL SINR report against the float model, limit 0.5 dB | 0.11 dB worst of 288 layers | `make accuracy`, PT-RS definitions |
 | PT-RS accuracy, RTL LLR sign agreement where the float raw BER is below 1 %, limit 99.5 % | 99.91 % lowest of 111 layers | `make accuracy`, PT-RS definitions |
 | Float raw BER without CPE correction against with it, limit 10 times | 12.7 times with two layers, 4.8 times with four (missed, known issues) | `make accuracy`, PT-RS definitions |
