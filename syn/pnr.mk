@@ -18,7 +18,7 @@ pnr: $(addprefix pnr-,$(PNR_TOPS))
 $(addprefix pnr-,$(PNR_TOPS)): pnr-%: synth-check-flow synth-scripts
 	$(call pnr_flow,$*) synth
 	$(call pnr_flow,$*) $(call pnr_report,$*)
-	$(MAKE) --no-print-directory pnr-report-$*
+	syn/pnr_report.py $(PNR_DIR) finish $*
 
 $(addprefix pnr-report-,$(PNR_TOPS)): pnr-report-%:
 	syn/pnr_report.py $(PNR_DIR) $(PNR_STAGE) $*

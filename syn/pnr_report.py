@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -25,6 +26,11 @@ def match(pattern, text, where):
 
 
 CORNERS = ("WC", "BC")
+
+
+# a slack printed as -0.0 was negative before rounding
+def negative(slack):
+    return math.copysign(1.0, slack) < 0
 PATHS = [f"{check} {corner}" for check in ("setup", "hold", "recovery", "removal") for corner in CORNERS]
 
 
@@ -92,12 +98,12 @@ def summary(work, design, stage):
         for corner in CORNERS:
             worst, total = final[f"{check} {corner} worst"]
             lines.append(f"  {check} {corner:<10} worst {worst} ps, total {total} ps")
-            if worst < 0:
+            if negative(worst):
                 failures.append(f"{check} at {corner} {worst} ps")
     for when, figures in (("cts", cts), ("route", final))[:2 if routed else 1]:
         for kind in PATHS:
             lines.append(f"  {kind:<12} {when:<5} {figures[kind][1]}")
-            if figures is final and figures[kind][0] < 0:
+            if figures is final and negative(figures[kind][0]):
                 failures.append(f"{kind} path {figures[kind][0]} ps")
     if routed:
         lines.append(f"  unrouted nets    {final['unrouted']}")

@@ -101,12 +101,12 @@ foreach corner {WC BC} {
   worst_path "hold $corner path" -path_delay min -corner $corner
 }
 
-# synchronized reset
+# asynchronous set and clear pins
 set ::sta_recovery_removal_checks_enabled 1
 set reset_pins [all_registers -async_pins]
 foreach corner {WC BC} {
-  worst_path "recovery $corner path" -path_delay max -corner $corner -from [get_ports rst_ni] -to $reset_pins
-  worst_path "removal $corner path" -path_delay min -corner $corner -from [get_ports rst_ni] -to $reset_pins
+  worst_path "recovery $corner path" -path_delay max -corner $corner -to $reset_pins
+  worst_path "removal $corner path" -path_delay min -corner $corner -to $reset_pins
 }
 
 puts $channel "end of report"
