@@ -8,6 +8,11 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
+# hold repair
+# Hold is repaired after clock tree synthesis and global routing on estimated
+# wires, so it keeps 10 ps in hand for the routed parasitics.
+export HOLD_SLACK_MARGIN ?= 10
+
 # timing of the data pins and of the synchronized reset, per corner
 export POST_CTS_TCL = $(CKD_SYN_DIR)/pnr_timing.tcl
 export POST_FINAL_REPORT_TCL = $(CKD_SYN_DIR)/pnr_timing.tcl
