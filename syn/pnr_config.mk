@@ -10,8 +10,10 @@ export PLACE_DENSITY ?= 0.60
 
 # hold repair
 # Hold is repaired after clock tree synthesis and global routing on estimated
-# wires, so it keeps 10 ps in hand for the routed parasitics.
-export HOLD_SLACK_MARGIN ?= 10
+# wires, so it keeps 20 ps in hand for the routed parasitics.
+export HOLD_SLACK_MARGIN ?= 20
+export PRE_CTS_TCL = $(CKD_SYN_DIR)/pnr_hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(CKD_SYN_DIR)/pnr_hold_repair.tcl
 
 # timing of the data pins and of the synchronized reset, per corner
 export POST_CTS_TCL = $(CKD_SYN_DIR)/pnr_timing.tcl

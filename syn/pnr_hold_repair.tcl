@@ -1,0 +1,9 @@
+# hold buffer cap
+# Hold repair after clock tree synthesis and after global routing may add
+# buffers up to 40% of the instances, twice the flow's default. ckd_cmd drives
+# about 4,000 output bits straight from flops, and each of them needs the hold
+# allowance of the port delays, so the default cap stops the repair unfinished.
+rename repair_timing_helper repair_timing_helper_flow
+proc repair_timing_helper { args } {
+  repair_timing_helper_flow {*}$args -max_buffer_percent 40
+}
