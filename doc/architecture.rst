@@ -945,7 +945,7 @@ leaf, and every unit is idle outside the run window.
 Timing
 ------
 
-At the ASAP7 slow corner the clock period is 2.78 ns. A 16×16 multiply takes
+At the ASAP7 slow corner the clock period is 2,777 ps. A 16×16 multiply takes
 about 1.5 ns, so each pipeline stage holds at most one multiply and an add
 that follows a multiply goes into the next stage. A 32-bit add takes about
 1.1 ns. RAM outputs are registered before arithmetic.
@@ -980,4 +980,4 @@ The ramp restore of ckd_fint (``ckd_fint_rotate``) and the position
 correlation of ckd_tint also form each complex product from three real
 products, with their 17-bit sums added in the multiply stage. A register of
 sums would cost more flops than it saves, and the stage still closes at
-2.78 ns.
+2,777 ps.

@@ -8,14 +8,13 @@ known failures there. The list is empty.
 Features not built
 ------------------
 
-* Layout of the units other than ckd_dmrs and ckd_cmd. ``make pnr`` takes only
-  these two, the units under 40,000 cells, because detailed routing peaked at
-  15.2 GB for the 35,849 cells of ckd_cmd and at 10.4 GB for the 21,264 cells
-  of ckd_dmrs. The next smallest unit, ckd_dma (about 64,000 cells), would
-  need about 27 to 32 GB by the same measures against the 24 GB of the build
-  machines, so it was not run.
-* Layout of ``ckd_top``. By the same measure its 1,555,643 cells and macros
-  would need more than 600 GB. Its timing is the ``make synth`` figure before
+* Layout of the units other than ckd_dmrs and ckd_cmd. ``make pnr`` takes
+  only these two. Detailed routing peaked at 21.4 GB for the 46,504 cells of
+  ckd_cmd and at 12.8 GB for the 29,581 cells of ckd_dmrs, so the next
+  smallest unit, ckd_dma (72,882 cells), would need about 31 to 34 GB by the
+  same measures against the 24 GB of the build machines, and it was not run.
+* Layout of ``ckd_top``. By the same measure its 1,598,711 cells and macros
+  would need about 700 GB. Its timing is the ``make synth`` figure before
   placement, so the recovery and removal checks of the synchronized reset are
   timed only in the unit layouts.
 
@@ -79,8 +78,8 @@ Failing tests
 Missed targets
 --------------
 
-* Size and leakage budget. ``make synth`` gives 1,555,643 cells and macros
-  and 90,512 flip-flops, against the architecture's budget of 1.2 million and
+* Size and leakage budget. ``make synth`` gives 1,598,711 cells and macros
+  and 96,884 flip-flops, against the architecture's budget of 1.2 million and
   80,000. The synthesis chapter gives the figures by unit.
 * ckd_wgt, the largest unit (339,699 cells), holds its solve state in flops:
   the substitution accumulators and Z copy (4,416 bits), three LDL solve
@@ -88,13 +87,24 @@ Missed targets
   build matrices. Each is read and written on several ports in one cycle and
   is below the 4,096 bits at which ``ckd_ram_1r1w`` takes a macro, so a
   register file needs a new schedule.
-* ckd_tdec (193,351 cells) keeps a whole butterfly and a three-multiply
+* ckd_tdec (193,355 cells) keeps a whole butterfly and a three-multiply
   rotation in every slot, because the stream brings one sample every cycle.
   Going further needs a transform that reads several samples of a symbol
   from RAM per cycle instead of a delay-feedback chain.
 * ckd_fint, ckd_ls, ckd_cov, ckd_eq and ckd_llr keep the multipliers that one
   RE position per cycle needs. Sharing them would halve the rate of pass 2 or
   detection, about 6,500 cycles more for pass 2 of use case 1.
+
+* Hold at BC in the ckd_cmd layout. ``make pnr-ckd_cmd`` routes every net
+  with no router violation and meets setup, recovery and removal at both
+  corners and hold at WC, but fails hold at BC by 6.5 ps (−11.9 ps over all
+  endpoints), from ``desc_beat_i`` into the write data of the descriptor queue
+  macro. Hold repair after global routing left 20 ps on every endpoint, and
+  routing took more from this path. Two runs were made with the present
+  constraints: the first stopped at the flow's cap of 20% hold buffers, the
+  second, with the cap at 40%, gives this figure. A register on the
+  descriptor beats ahead of the queue write would launch the path from a flop
+  of the unit instead of the port, and was not built.
 
 * The float model without CPE correction must show at least ten times the
   raw BER of the corrected model on the phase-noise channel. The four-layer
@@ -161,7 +171,7 @@ Weaknesses
   runs out of memory under an 8 GB limit, so it does not fit the smaller
   build slots.
 * The whole ckd_top netlist has not been simulated. From the unit runs its
-  reset check in Icarus would need about 14 GB and its Verilator build more
+  reset check in Icarus would need about 15 GB and its Verilator build more
   than the 24 GB of the build machines.
 * The reset check watches the control outputs at the ports only. An unknown
   unit idle flag or clock enable that reaches no port is not caught by it,
@@ -188,10 +198,11 @@ Weaknesses
   written at least once" is checked in simulation only.
 * The flip-flops without reset are listed only for the completion model. The
   datapaths that the model cuts hold further flip-flops without reset.
-* The output delays of a unit layout are set against the ideal clock, so the
-  hold check of a unit output leaves out the clock tree of the capturing flop
-  in ``ckd_top``. A flop that drives an output directly has its
-  clock-to-output delay as hold margin, less the skew between the trees.
+* The skew allowance of the port delays (50 ps) is set from the spread of
+  flop insertion delay inside the unit layouts at BC (at most 32 ps). The
+  skew between two gated branches of the ``ckd_top`` tree is not measured,
+  because ``ckd_top`` is not laid out, and at WC the flops of ckd_cmd alone
+  spread over 53 ps.
 * Internal stream readies of ckd_cmd, ckd_dmrs and ckd_dma can be high while
   the block is in reset. No port of the block accepts a transfer then.
 * After a descriptor fetch error while a job runs, DRING_CONS points one past

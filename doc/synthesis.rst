@@ -3,7 +3,7 @@ Synthesis
 
 The design is synthesized with yosys through the stock OpenROAD flow scripts
 for the ASAP7 PDK and timed with OpenSTA at the slow corner (SS, 0.63 V,
-100 °C) before placement, against a 360 MHz clock (2.78 ns). ``make synth``
+100 °C) before placement, against a 360 MHz clock (2,777 ps). ``make synth``
 runs both steps for ``ckd_top``. The flow settings are in ``syn/config.mk``,
 the constraints in ``syn/constraints.sdc`` and the target in
 ``syn/Makefile.inc``. Every file that the flow writes goes to
@@ -28,8 +28,8 @@ Flow settings
        ``ADDITIONAL_LIBS``. The flow fails if an array over 4,096 bits is left
        in flops.
    * - Corners
-     - WC (slow) for synthesis and timing, BC (fast) is loaded alongside. The
-       macro Liberty files have a single corner and serve both.
+     - WC (slow) for synthesis and timing, and BC (fast) for a second hold
+       figure. The macro Liberty files have a single corner and serve both.
    * - Mapping
      - ``SYNTH_ARGS = -noabc -booth`` for the generic pass, so multipliers
        are Booth encoded, abc's area script for the cell mapping
@@ -55,10 +55,27 @@ in the config selects it.
 Constraints
 -----------
 
-The clock ``clk`` is defined on ``clk_i`` with a period of 2,780 ps and an
-ideal network. Every other port has a minimum and a maximum delay against
-``clk``. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs carry 3.9 fF,
-the same load that abc is given.
+The clock ``clk`` is defined on ``clk_i`` with a period of 2,777 ps, the
+360 MHz period of 2,777.8 ps rounded down to a whole picosecond, and an
+ideal network until the clock tree is built. Every other port has a minimum
+and a maximum delay against ``clk``. Inputs are driven by
+``BUFx2_ASAP7_75t_R`` and outputs carry 3.9 fF, the same load that abc is
+given.
+
+The port delays count from the clock pin of one standard-cell flop of the
+design (``-reference_pin``) instead of the ideal clock. The flops that launch
+a unit's inputs and capture its outputs sit in ``ckd_top`` on a clock tree
+built to the same insertion delay as the unit's own (241 to 276 ps at WC and
+134 to 156 ps at BC over the flops of the ckd_dmrs layout), so once the tree
+is built the port clock follows it at each corner. The skew between the
+reference flop and the flop at the far end of a port is not known in a unit
+run, because that flop sits on another gated branch of the tree and the
+reference is any flop of the unit. Every port delay therefore carries a skew
+allowance of 50 ps against the port's margin. Hold is tightest at BC, where
+the flops of a unit layout spread over at most 32 ps (ckd_cmd), so the
+allowance leaves 18 ps for the skew between two branches. At WC the flops of
+ckd_cmd spread over 53 ps, 3 ps more than the allowance, against a setup slack
+of at least 426 ps on every port path.
 
 .. list-table::
    :header-rows: 1
@@ -68,29 +85,44 @@ the same load that abc is given.
      - Value
      - Reason
    * - input max
-     - 834 ps
+     - 883 ps
      - The interconnect launches from its own flops and uses up to 30% of the
-       period for clock-to-q and wiring.
+       period (833 ps) for clock-to-q and wiring, plus the skew allowance.
    * - input min
-     - 50 ps
-     - A bare clock-to-q with no wire, so hold at the first flop is checked
-       against the fastest launch.
+     - −18 ps
+     - The fastest launch at BC, the clock-to-q of DFFHQNx1 at the smallest
+       slew and load (32.2 ps, QN falling), less the skew allowance.
    * - output max
-     - 834 ps
+     - 883 ps
      - The interconnect needs up to 30% of the period for wiring and the
-       setup of its capture flop.
+       setup of its capture, plus the skew allowance. A clock enable output
+       is captured by a clock gate at the root of its branch, whose setup
+       (up to 155 ps at WC) and the insertion delay below it (up to 352 ps in
+       the ckd_cmd layout) fit in that budget.
    * - output min
-     - −20 ps
-     - The hold time of the capture flop, with no wire delay credited.
+     - −100 ps
+     - The largest hold requirement of a capture at BC, the 50 ps of every
+       RAM macro input (flops need up to 35 ps), with no wire delay credited,
+       plus the skew allowance.
+
+A path from an input straight to an output (``unit_idle_i`` to ``clk_en_o``
+in ckd_cmd, ``pilot_cmd_i`` to ``pilot_cmd_ready_o`` in ckd_dmrs) carries the
+skew allowance twice, and the hold buffers that the second allowance adds to
+it are accepted.
 
 In ``ckd_top``, ``rst_ni`` drives only the asynchronous clear of the
 two-flop reset synchronizer, whose release is retimed to ``clk``, so the port
 is declared a false path. This is the only timing exception. A unit's
-``rst_ni`` is the synchronizer's output in ``ckd_top``, so a unit run keeps
-the input delays above on it and times it. The synchronized reset is one
-unbuffered net until placement buffers it, so the synthesis report turns off
-recovery and removal checks and times data pins only. The layout flow checks
-them once the reset tree is built.
+``rst_ni`` is the synchronizer's output in ``ckd_top``, a DFFASRHQNx1 whose
+clock-to-q at BC is at least 36.5 ps, so a unit run keeps the input delays
+above on it and times it. The synchronized reset is one unbuffered net until
+placement buffers it, so the synthesis report turns off recovery and removal
+checks and times data pins only. The layout flow checks them once the reset
+tree is built.
+
+Hold is not closed before placement. With the ideal clock the short paths
+from the inputs and to the outputs fail the minimum delays above by up to the
+two allowances, and the layout flow adds the hold buffers that close them.
 
 Running
 -------
@@ -116,13 +148,13 @@ machine.
 For each top the target then runs the flow's OpenROAD with a report script
 that it writes to ``build/synth/scripts/``. The report is
 ``build/synth/reports/asap7/<top>/base/synth_timing_wc.rpt``. It contains
-the cell count, area, register count and macros, the worst setup and hold
-slack, the worst register-to-register path, the worst setup path into each
+the cell count, area, register count and macros, the worst setup slack and
+the worst hold slack at WC and at BC, the worst register-to-register path, the worst setup path into each
 first-level instance with its start, end, slack and depth, a table of cells,
 area, registers, macros and macro bits per first-level instance (per unit in
 a ``ckd_top`` run, per stage in a unit run) with the totals against the size
 budget, the macros by instance, the 20 worst setup endpoints, and the three
-worst setup and hold paths in full. The target fails if a synthesis fails, if
+worst setup paths and the three worst hold paths at each corner in full. The target fails if a synthesis fails, if
 the report script fails or if the report lacks its last line. The yosys cell
 statistics of a unit are in ``synth_stat.txt`` next to its report.
 
@@ -130,14 +162,13 @@ Results
 -------
 
 The figures below come from ``make synth`` with the settings and constraints
-above, on the RTL of version 1.0 before PT-RS phase tracking. The units that
-PT-RS changed were synthesized alone afterwards (`Units with PT-RS`_), and the
-whole block has not been synthesized again. Cells count every instance, macros included, and registers count
+above. Cells count every instance, macros included, and registers count
 edge-triggered flops. The top's own logic (the two flops of the reset
 synchronizer, ten clock gates and 23 other cells) is left out of the unit rows
-and counted in the total. A whole run with ``SYNTH_JOBS=2`` takes about
-46 minutes on an eight-core machine and peaks at 7.3 GB, in the yosys run of
-ckd_wgt.
+and counted in the total. The unit netlists take about 20 minutes with
+``SYNTH_JOBS=2`` and ``SYNTH_CORES=2`` on an eight-core machine, and the join
+and timing of ``ckd_top`` about 5 minutes more. The run peaks at 7.5 GB, in
+the timing of ``ckd_top``.
 
 .. list-table:: ``ckd_top`` by unit (``make synth``)
    :header-rows: 1
@@ -150,9 +181,9 @@ ckd_wgt.
      - Macros
      - Macro bits
    * - ckd_cmd
-     - 32,453
-     - 8,087
-     - 5,802
+     - 46,504
+     - 9,759
+     - 7,026
      - 3
      - 40,960
    * - ckd_cov
@@ -162,21 +193,21 @@ ckd_wgt.
      - 7
      - 188,416
    * - ckd_dma
-     - 64,411
-     - 14,510
-     - 5,942
-     - 44
-     - 117,248
+     - 72,882
+     - 19,861
+     - 7,187
+     - 56
+     - 215,552
    * - ckd_dmrs
-     - 21,307
-     - 8,243
-     - 1,306
+     - 29,581
+     - 9,330
+     - 2,524
      - 2
      - 131,072
    * - ckd_eq
-     - 186,390
-     - 46,483
-     - 7,284
+     - 200,527
+     - 48,508
+     - 9,933
      - 28
      - 499,712
    * - ckd_fint
@@ -186,9 +217,9 @@ ckd_wgt.
      - 20
      - 98,304
    * - ckd_llr
-     - 120,527
-     - 13,599
-     - 4,991
+     - 118,658
+     - 13,424
+     - 5,027
      - 0
      - 0
    * - ckd_ls
@@ -198,7 +229,7 @@ ckd_wgt.
      - 0
      - 0
    * - ckd_tdec
-     - 193,351
+     - 193,355
      - 42,278
      - 10,749
      - 67
@@ -216,11 +247,11 @@ ckd_wgt.
      - 2
      - 8,192
    * - total
-     - 1,555,643
-     - 287,096
-     - 90,512
-     - 186
-     - 2,271,744
+     - 1,598,711
+     - 297,056
+     - 96,884
+     - 198
+     - 2,370,048
    * - budget
      - 1,200,000
      -
@@ -228,7 +259,7 @@ ckd_wgt.
      -
      -
 
-The block is 1.30 times the cell budget and 1.13 times the flip-flop budget,
+The block is 1.33 times the cell budget and 1.21 times the flip-flop budget,
 a missed target listed in the known issues.
 
 .. list-table:: ``ckd_top`` timing before placement (``make synth``)
@@ -238,17 +269,21 @@ a missed target listed in the known issues.
    * - Figure
      - Value
    * - Worst setup slack at WC
-     - 782.4 ps
+     - 779.4 ps
    * - Total negative setup slack
      - 0 ps
-   * - Worst hold slack
-     - 40.3 ps
+   * - Worst hold slack at WC (BC)
+     - −27.7 ps (−52.9 ps)
    * - Worst clock gate enable slack
-     - 1,820.9 ps
+     - 1,724.6 ps
 
-The block meets 2.78 ns before placement on every timed path. The worst
-register-to-register path runs from the build controller of ckd_wgt into one
-of its lane multipliers, 50 cells deep. No reset net reaches a data pin.
+The block meets setup at 2,777 ps before placement on every timed path. The
+worst register-to-register path runs from the build controller of ckd_wgt
+into one of its lane multipliers, 50 cells deep. The worst hold paths before
+placement are at ports: a flop of the register file of ckd_cmd that drives
+``lite_rsp_o`` directly (−52.9 ps at BC), and ``axi_rsp_i`` straight into a
+flop of ckd_dma (−27.7 ps at WC). Hold is closed by the layout flow (see
+`Layout`_). No reset net reaches a data pin.
 
 .. list-table:: Worst setup path into each unit (``make synth``)
    :header-rows: 1
@@ -259,116 +294,53 @@ of its lane multipliers, 50 cells deep. No reset net reaches a data pin.
      - Depth
      - Start and end
    * - ports
-     - 1,035.5
-     - 15
-     - ``u_dma/u_write.read_pointer_q[7]$_DFFE_PN0P_/QN`` to ``axi_req_o[79]``
+     - 889.8
+     - 23
+     - ``u_dma/u_seq.u_lane.cursor_q[0]$_DFFE_PN0P_/QN`` to ``axi_req_o[79]``
    * - ckd_cmd
-     - 1,301.4
-     - 16
-     - ``lite_req_i[1]`` to ``u_cmd/u_regs.copy_index_q[4]$_DFFE_PN0P_/D``
+     - 1,199.7
+     - 14
+     - ``lite_req_i[1]`` to ``u_cmd/u_ring.dring_cons_o[13]$_DFFE_PN0P_/D``
    * - ckd_cov
-     - 1,580.6
+     - 1,577.6
      - 29
      - ``u_cov/u_norm.inverse_q[1]$_DFFE_PP_/Q`` to ``u_cov/u_norm.g_lane[1].low_q[30]$_DFFE_PP_/D``
    * - ckd_dma
-     - 1,098.1
-     - 22
-     - ``axi_rsp_i[264]`` to ``u_dma/u_gather.u_lanes.reserved_q[12]$_DFF_PN0_/D``
-   * - ckd_dmrs
-     - 1,893.6
+     - 1,113.4
      - 20
-     - ``u_dmrs/u_cinit.g_layer[2].g_lane.low_q[1]$_DFFE_PP_/Q`` to ``u_dmrs/u_cinit.g_layer[2].g_lane.product_q[13]$_DFFE_PP_/D``
+     - ``axi_rsp_i[264]`` to ``u_dma/u_ptrs.next_q[38]$_DFFE_PN0P_/D``
+   * - ckd_dmrs
+     - 1,692.0
+     - 25
+     - ``u_dma/u_ptrs.data_out_q[5]$_DFFE_PN0P_/QN`` to ``u_dmrs/u_skid.skid_q[18]$_DFFE_PP_/D``
    * - ckd_eq
-     - 1,376.8
-     - 18
-     - ``u_cmd/u_seq.job_o[2885]$_DFFE_PP_/Q`` to ``u_eq/g_bank[0].u_meta_ram.g_macro.g_row[0].g_column[0].g_256x34.u_macro/wd_in[23]``
+     - 1,212.5
+     - 41
+     - ``u_eq/u_cpe.angle_state_q[4]$_DFF_PN0_/QN`` to ``u_eq/u_cpe.u_cordic.x_o[13]$_DFFE_PP_/D``
    * - ckd_fint
-     - 963.3
+     - 960.3
      - 45
      - ``u_tint/ready_prbs_q[0]$_DFFE_PN0P_/QN`` to ``u_fint/u_ramp.g_restore[0].u_rotate.u_sincos.g_angle[0].g_quarter.sin_q[5]$_SDFFCE_PP1P_/D``
    * - ckd_llr
-     - 1,196.8
-     - 37
-     - ``u_cmd/u_seq.decode_desc_o[389]$_DFFE_PP_/Q`` to ``u_llr/g_layer[2].u_demap.g_dim[0].g_bit[0].product_q[24]$_DFFE_PP_/D``
+     - 1,241.0
+     - 39
+     - ``u_cmd/u_seq.decode_desc_o[262]$_DFFE_PP_/Q`` to ``u_llr/g_layer[0].u_demap.g_dim[0].g_bit[0].product_q[29]$_DFFE_PP_/D``
    * - ckd_ls
-     - 1,460.5
-     - 33
-     - ``u_ls/delay_q[0]$_DFF_PN0_/QN`` to ``u_ls/u_rotate.g_slot[0].phase_low_q[17]$_DFFE_PP_/D``
+     - 1,105.5
+     - 42
+     - ``u_dma/u_ptrs.data_out_q[5]$_DFFE_PN0P_/QN`` to ``u_ls/u_rotate.g_slot[0].phase_low_q[17]$_DFFE_PP_/D``
    * - ckd_tdec
-     - 1,237.8
+     - 1,234.8
      - 37
      - ``u_tdec/u_plan.length_o[25]$_SDFF_PN0_/Q`` to ``u_tdec/g_stage[3].u_stage.u_bfly.imag_q[133]$_DFFE_PP_/D``
    * - ckd_tint
-     - 1,230.1
+     - 1,227.1
      - 35
      - ``u_tint/tag_q[13]$_DFF_PN0_/QN`` to ``u_tint/g_layer[1].product_b_q[30]$_DFFE_PP_/D``
    * - ckd_wgt
-     - 782.4
+     - 779.4
      - 50
      - ``u_wgt/u_build.u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build.g_lane[2].k2_q[30]$_DFFE_PP_/D``
-
-Units with PT-RS
-~~~~~~~~~~~~~~~~
-
-Each unit that PT-RS phase tracking changed was synthesized once as a top of
-its own with ``make synth SYNTH_TOPS=<unit>`` at 2.78 ns. Every one meets
-setup and hold before placement. The last column gives the same unit inside
-``ckd_top`` of version 1.0 for comparison.
-
-.. list-table:: Units with PT-RS, alone (``make synth SYNTH_TOPS=...``)
-   :header-rows: 1
-   :widths: 14 14 12 10 16 14 20
-
-   * - Unit
-     - Cells
-     - Registers
-     - Macros
-     - Worst setup slack (ps)
-     - Worst hold slack (ps)
-     - Version 1.0 cells, registers
-   * - ckd_cmd
-     - 46,253
-     - 7,026
-     - 3
-     - 1,026.3
-     - 27.8
-     - 32,453, 5,802
-   * - ckd_dma
-     - 72,882
-     - 7,187
-     - 56
-     - 624.5
-     - 35.3
-     - 64,411, 5,942
-   * - ckd_dmrs
-     - 29,581
-     - 2,524
-     - 2
-     - 1,012.0
-     - 27.8
-     - 21,307, 1,306
-   * - ckd_eq
-     - 199,979
-     - 9,921
-     - 28
-     - 534.0
-     - 52.3
-     - 186,390, 7,284
-   * - ckd_llr
-     - 118,658
-     - 5,027
-     - 0
-     - 488.3
-     - 75.9
-     - 120,527, 4,991
-
-The growth of ckd_cmd is the PT-RS decode, of ckd_dma the 12 fakeram7_256x32
-macros of the PT-RS buffer with its fetch and emission, of ckd_dmrs the
-1,216-bit reference store, and of ckd_eq the CPE table (896 bits), the PT-RS
-entries and the correlation sums. The worst register-to-register path of
-ckd_cmd runs into the PT-RS command mask of ckd_cmd_seq (1,482.5 ps). The
-whole-block figures above, and so the size budget, do not yet include these
-units.
 
 Memory choices
 --------------
@@ -396,8 +368,7 @@ layout run is that of ``make synth SYNTH_TOPS=<unit>``. The target is in
 ``syn/pnr.mk`` and every file the flow writes goes to ``build/pnr/``.
 ``PNR_TOPS`` names the units (``ckd_dmrs ckd_cmd`` by default),
 ``make pnr-<unit>`` runs one, and each run uses ``PNR_CORES`` threads (four
-by default). A unit takes one to several hours, depending on the load of the
-machine, and its detailed routing needs about 15 GB of free memory.
+by default).
 
 .. list-table::
    :header-rows: 1
@@ -414,67 +385,60 @@ machine, and its detailed routing needs about 15 GB of free memory.
      - The platform's placement density of 0.60 and its pin layers (M4 and
        M5). Pins and macros are placed by the flow.
    * - Timing repair
-     - The flow's defaults, which repair every violating endpoint and add
-       hold buffers up to 20% of the instances.
+     - The flow's repair of every violating endpoint. Hold is repaired after
+       clock tree synthesis and after global routing on estimated wires, so it
+       keeps 20 ps in hand (``HOLD_SLACK_MARGIN``) for the routed parasitics.
+       ``syn/pnr_hold_repair.tcl`` raises the cap on hold buffers from the
+       flow's 20% of the instances to 40%, because ckd_cmd drives about 4,000
+       output bits straight from flops and every one needs the hold allowance
+       of the port delays.
    * - Reports
      - ``syn/pnr_timing.tcl`` runs in the flow after clock tree synthesis
        and after the final report.
 
-The input delays of a unit run count from the clock at one standard-cell
-flop of the unit (``-reference_pin`` in ``syn/constraints.sdc``) instead of
-the ideal clock. In ``ckd_top`` the flops that launch a unit's inputs sit on
-a clock tree built to the same insertion delay as the unit's own (about 240
-to 290 ps at WC and 145 to 180 ps at BC in ckd_dmrs), so once the tree is
-built the launch follows it at each corner, and hold repair covers only the
-skew between sinks. Before the tree is built the pin sees the ideal clock,
-and the synthesis figures are unchanged by it. With the ideal clock as the
-reference, hold repair of ckd_dmrs added 3,576 buffers, most of them behind
-input ports. The output delays stay on the ideal clock. That is pessimistic
-for setup by the insertion delay of the unit's tree, and leaves the insertion
-delay of the capturing flop in ``ckd_top`` out of the hold check of a unit
-output, so the hold margin of a unit output is known only up to the skew
-between the two trees.
-
 A unit's ``rst_ni`` is driven in ``ckd_top`` by the second flop of the reset
 synchronizer. In a unit run it is therefore an input with the delays of any
-other input (834 ps maximum and 50 ps minimum, the launch of an interconnect
-flop) and no false path. Before placement it is one net with a load on every
-flop of the unit and fails its recovery checks. The flow buffers it in
+other input and no false path. Before placement it is one net with a load on
+every flop of the unit and fails its recovery checks. The flow buffers it in
 placement, and its recovery and removal checks at every asynchronous set and
 clear pin are timed from the clock tree onwards.
 
 The timing script writes ``4_cts_timing.rpt`` and ``6_finish_timing.rpt``
 to ``build/pnr/reports/asap7/<unit>/base/``. Each holds the standard cell
 count and area (fill, tap and decap cells left out), the macro count and
-area, the core area and utilization, the worst setup slack and total
-negative setup slack at WC and the worst hold slack at BC over the data
-pins, the worst setup and hold paths, and the worst recovery and removal
-paths from ``rst_ni`` at both corners. At the end of a run
-``syn/pnr_report.py`` prints per unit the figures of ``6_finish_timing.rpt``,
-the reset checks of both reports, the router's violation count from
-``5_2_route.json`` and the total power at each corner from the power section
-of the flow's ``6_finish.rpt``. The power is that of the flow's default
-switching activity. The script fails with a message if a report is missing
-or incomplete, a section is missing or a line does not parse.
-``make pnr-report-<unit>`` prints the summary of a finished run again, and
-``make pnr-report-<unit> PNR_STAGE=cts`` prints the figures after clock tree
-synthesis (timing, area and power of ``4_cts_final.rpt``) while the routing
-is still running.
+area, the core area and utilization, and at both corners the worst and total
+negative setup and hold slack over the data pins, the worst setup and hold
+paths and the worst recovery and removal paths into the asynchronous set and
+clear pins. The routed report also counts the signal nets with two or more
+terminals and no wire. At the end of a run ``syn/pnr_report.py`` prints per
+unit these figures, the reset checks of both reports, the router's violation
+count from ``5_2_route.json`` and the total power at each corner from the
+power section of the flow's ``6_finish.rpt``. The power is that of the flow's
+default switching activity.
+
+``make pnr-<unit>`` fails on a negative slack of any of the eight checks at
+either corner, on an unrouted net and on a router violation, and also if a
+report is missing or incomplete, a section is missing or a line does not
+parse. ``make pnr-report-<unit>`` prints and checks the summary of a finished
+run again, and ``make pnr-report-<unit> PNR_STAGE=cts`` the figures after
+clock tree synthesis (timing, area and power of ``4_cts_final.rpt``) while the
+routing is still running.
 
 ``ckd_top`` is not placed and routed. The detailed routing of ckd_cmd took
-15.2 GB for 35,849 cells, so the 1,555,643 cells and macros of ``ckd_top``
-would need more than 600 GB by the same measure, against the 24 GB of the
-build machines. The timing of the whole block is the synthesis
-figure above.
+21.4 GB for its 46,504 synthesized cells, so the 1,598,711 cells and macros
+of ``ckd_top`` would need about 700 GB by the same measure, against the 24 GB
+of the build machines. The timing of the whole block is the synthesis figure
+above.
 
 Layout results
 ~~~~~~~~~~~~~~
 
 The figures below come from ``make pnr`` runs of the present RTL and
-constraints at 2.78 ns, as printed by ``make pnr-report-<unit>``. The slacks
-are those of the data pins, and the reset checks are those from ``rst_ni`` to
-the asynchronous set and clear pins. Cells are standard cells without fill,
-tap and decap cells. Both units are routed.
+constraints at 2,777 ps, as printed by ``syn/pnr_report.py``. The setup and
+hold slacks are those of the data pins, and the reset checks those of the
+asynchronous set and clear pins. Cells are standard cells without fill, tap
+and decap cells. Both units are routed. ckd_dmrs passes every check.
+``make pnr-ckd_cmd`` fails on the hold check at BC.
 
 .. list-table:: Units after layout (``make pnr``)
    :header-rows: 1
@@ -483,51 +447,63 @@ tap and decap cells. Both units are routed.
    * - Figure
      - ckd_cmd
      - ckd_dmrs
-   * - Stage of the figures
-     - routed (``6_finish_timing.rpt``)
-     - routed (``6_finish_timing.rpt``)
-   * - Setup WNS at WC
-     - 517.1 ps
-     - 1,018.7 ps
-   * - Setup TNS at WC
+   * - Setup WNS at WC (BC)
+     - 426.3 ps (698.7 ps)
+     - 578.3 ps (809.0 ps)
+   * - Setup TNS at WC and BC
      - 0.0 ps
      - 0.0 ps
-   * - Hold WNS at BC
-     - 9.3 ps
-     - 17.6 ps
+   * - Hold WNS at BC (WC)
+     - −6.5 ps (65.6 ps), failed
+     - 9.6 ps (70.8 ps)
+   * - Hold TNS at BC
+     - −11.9 ps
+     - 0.0 ps
    * - Reset recovery at WC (BC)
-     - 1,423.1 ps (1,661.3 ps)
-     - 1,542.2 ps (1,723.4 ps)
+     - 1,055.7 ps (1,480.5 ps)
+     - 1,246.2 ps (1,533.1 ps)
    * - Reset removal at BC (WC)
-     - 69.0 ps (74.3 ps)
-     - 45.7 ps (38.7 ps)
-   * - Hold buffers added after clock tree synthesis
-     - none
-     - none
+     - 41.7 ps (124.5 ps)
+     - 14.9 ps (33.5 ps)
+   * - Hold buffers added after clock tree synthesis and after global routing
+     - 12,810 and 1,242
+     - 1,382 and 10
+   * - Unrouted nets
+     - 0
+     - 0
    * - Router DRC violations
      - 0, and no antenna violation
      - 0, and no antenna violation
    * - Utilization of the core
-     - 42.1% of 20,192.7 µm²
-     - 40.3% of 20,570.4 µm²
+     - 46.1% of 24,321.0 µm²
+     - 40.9% of 23,288.0 µm²
    * - Cells
-     - 35,849, 5,029.0 µm²
-     - 21,264, 2,711.4 µm²
+     - 63,883, 7,757.6 µm²
+     - 31,357, 3,935.4 µm²
    * - Macros
      - 3, 3,463.3 µm²
      - 2, 5,586.0 µm²
    * - Total power at WC (BC)
-     - 7.87 mW (10.50 mW)
-     - 5.13 mW (6.91 mW)
+     - 8.85 mW (12.00 mW)
+     - 6.26 mW (8.71 mW)
    * - Wall time and peak memory of the run
-     - 2 h 5 min, 15.2 GB
-     - 2 h 12 min, 10.4 GB
+     - 1 h 13 min, 21.4 GB
+     - 38 min, 12.8 GB
 
-The worst setup path of ckd_cmd runs from ``unit_idle_i[1]`` to ``clk_en_o[1]``,
-an input-to-output path that spends the input and the output delay. Its
-detailed routing converged in five iterations and peaked at 15.2 GB. The
-worst setup path of ckd_dmrs runs from the job input into the Gold sequence
-lanes, and its worst hold path from the sequence fill input into a sequence
-bank macro. Its detailed routing converged in four iterations and peaked at
-10.4 GB. Both runs used six threads (``PNR_CORES=6``) on a machine shared with
-other builds.
+The hold failure of ckd_cmd is at the write data of the descriptor queue
+macro. ``desc_beat_i`` reaches ``wd_in`` through hold buffers only, and the
+macro needs 50 ps of hold. Repair after global routing left every endpoint
+at 20.0 ps or more, and routing took at least 26.5 ps from this path
+(−6.5 ps at ``desc_beat_i[11]``, −11.9 ps over all endpoints). The worst
+setup path of each unit runs from an input to an output through the unit
+(``unit_idle_i`` to ``clk_en_o`` in ckd_cmd, ``pilot_cmd_i`` to
+``pilot_cmd_ready_o`` in ckd_dmrs), and spends both port budgets. The worst
+hold path of ckd_dmrs runs from a flop to ``seq_fill_ready_o``. Most hold
+buffers of ckd_cmd sit behind its 3,969 output bits, each of which needs
+the output hold allowance.
+
+A run's time is the sum of its steps. The synthesis and placement of ckd_cmd
+ran on two threads, its clock tree and global routing on three and the rest
+on six (``PNR_CORES=6``). ckd_dmrs ran on five and six threads. The peak is
+that of detailed routing, which converged in five iterations for ckd_cmd and
+in four for ckd_dmrs.

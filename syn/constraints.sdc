@@ -29,8 +29,8 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 
 # skew between the reference flop and the flop at the far end of a port
 # That flop sits on another gated branch of the top's tree, and the reference is any flop of the
-# unit. The sinks of one unit spread over 35 ps at BC and 50 ps at WC, so the larger spread is
-# taken off every port's setup and hold margin.
+# unit. The flops of a laid-out unit spread over up to 32 ps at BC, where hold is tightest, so 50 ps
+# leaves 18 ps for the skew between two branches. It is taken off every port's setup and hold margin.
 set port_skew 50
 
 # the interconnect spends up to 30% of the period on clock-to-q, wiring and capture setup

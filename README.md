@@ -63,41 +63,44 @@ The known issues chapter lists what does not work yet.
 
 The ID register reads 0x434B4410, version 1.0. PT-RS phase tracking is being
 added. Its CP-OFDM half is in this RTL, and its DFT-s-OFDM half is not built
-yet, so the version stays 1.0 until both are complete. Version 1.0 was
-released with:
+yet, so the version stays 1.0 until both are complete. This RTL has:
 
-- the synthesized netlists in simulation: each of the 11 unit netlists and
-  the netlist of the top's own logic, in place of its RTL, passes the
-  `one_prb` model case against the model (`gate-sim-<part>-tb`) and leaves
-  reset from X with every control output known (`gate-sim-<part>-reset`),
-  all under `make gate-sim`;
-- the `make synth` figures of its RTL in the results table and the synthesis
-  chapter;
-- ckd_cmd and ckd_dmrs laid out and routed clean at 2.78 ns (`make pnr`);
+- the `make synth` figures of the whole block at 2,777 ps in the results
+  table and the synthesis chapter;
+- ckd_dmrs laid out at 2,777 ps with every net routed, no router DRC
+  violation and no negative setup, hold, recovery or removal slack at WC and
+  BC (`make pnr`);
+- ckd_cmd laid out at 2,777 ps with every net routed and no router DRC
+  violation, but with a hold slack of −6.5 ps at BC (`make pnr`, a missed
+  target in the known issues);
 - no data corruption or hang in the known issues.
 
-The netlist runs, the whole-block `make synth` figures and the layouts have
-not been run again on the RTL with PT-RS. The units that PT-RS changed were
-synthesized alone (synthesis chapter).
+Version 1.0 was also released with its synthesized netlists in simulation:
+each of the 11 unit netlists and the netlist of the top's own logic, in place
+of its RTL, passes the `one_prb` model case against the model
+(`gate-sim-<part>-tb`) and leaves reset from X with every control output known
+(`gate-sim-<part>-reset`), all under `make gate-sim`. These netlist runs have
+not been repeated on the RTL with PT-RS.
 
 These stay listed in the known issues:
 
 - the whole ckd_top netlist is not simulated in one piece, because its
-  1,555,643 cells would need about 14 GB in Icarus and more in Verilator;
+  1,598,711 cells would need about 15 GB in Icarus and more in Verilator;
 - undecided proofs: the completion bound of a one-PRB job (1,100 cycles), the
   light job limit of the interface chapter (740 cycles, checked in
   simulation), the pass 2 bound, and five of the 23 gate assertions (pilot,
   slope, resid, resid_est and chan), which hold in every simulation;
 - the size and leakage budget of the architecture;
-- layout of the units over 40,000 cells and of the whole block.
+- the hold miss of the ckd_cmd layout;
+- layout of ckd_dma and the larger units, and of the whole block.
 
-`make pnr` lays out ckd_cmd and ckd_dmrs, the units under 40,000 cells, as
-tops of their own. The other units and the whole block are synthesized and
-timed only (`make synth`). Detailed routing peaked at 15.2 GB for the 35,849
-cells of ckd_cmd and at 10.4 GB for the 21,264 cells of ckd_dmrs, so the next
-smallest unit, ckd_dma, with about 64,000 cells, would need about 27 to 32 GB
-by the same measures against the 24 GB of the build machines, and it was not
-run.
+`make pnr` lays out ckd_dmrs (29,581 cells) and ckd_cmd (46,504 cells) whole,
+as tops of their own. ckd_cmd is past 40,000 cells and is still laid out
+whole, because its detailed routing fits the build machines (21.4 GB at six
+threads). The other units and the whole block are synthesized and timed only
+(`make synth`). The next smallest unit, ckd_dma, with 72,882 cells, would
+need about 31 to 34 GB by the same measures against the 24 GB of the build
+machines, and it was not run.
 
 ## Build and test
 
@@ -162,10 +165,10 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Gate assertions proved unbounded | 18 of 23 | `make formal` |
 | Completion bound of a one-PRB job, 1,100 cycles | undecided (stopped unfinished in the deciding frame 1,129, at 13.8 GB) | `make -C dv/formal/top formal-completion` |
 | Completion of a light job (interface chapter), limit 740 cycles | undecided by proof (one-hour timeout in the deciding frame 769, at 6.0 GB); 682 to 708 cycles over 120 seeded jobs | `make -C dv/formal/top formal-light`, `make formal-sim` |
-| Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle | pass with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL, the whole ckd_top not run | `make gate-sim` |
-| The `one_prb` model case with a netlist in place of its RTL | pass in 3,485 cycles with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL (ckd_wgt with `GATE_VERILATOR_FLAGS=-fno-dfg`, 9.8 GB); the whole ckd_top not run | `make gate-sim` |
+| Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle (netlists of version 1.0) | pass with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL, the whole ckd_top not run | `make gate-sim` |
+| The `one_prb` model case with a netlist in place of its RTL (netlists of version 1.0) | pass in 3,485 cycles with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL (ckd_wgt with `GATE_VERILATOR_FLAGS=-fno-dfg`, 9.8 GB); the whole ckd_top not run | `make gate-sim` |
 | Job after an abort at any point, and jobs after a flush | identical to the model and to the solo run at all 1,901 abort points of 16 runs, and every job of 8 flush runs matches the model | `make tb-abort-sweep` |
-| Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,555,643 cells and macros, 90,512 flip-flops (missed, known issues) | `make synth` |
-| Setup and hold at 2.78 ns before placement | met, worst setup slack 782.4 ps, worst hold slack 40.3 ps | `make synth` |
-| ckd_cmd layout at 2.78 ns, routed | setup WNS 517.1 ps (WC), hold WNS 9.3 ps (BC), reset recovery 1,423.1 ps (WC) and removal 69.0 ps (BC), 0 router DRC violations, 2 h 5 min at 15.2 GB peak | `make pnr`, ckd_cmd |
-| ckd_dmrs layout at 2.78 ns, routed | setup WNS 1,018.7 ps (WC), hold WNS 17.6 ps (BC), reset recovery 1,542.2 ps (WC) and removal 45.7 ps (BC), 0 router DRC violations, 2 h 12 min at 10.4 GB peak | `make pnr`, ckd_dmrs |
+| Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,598,711 cells and macros, 96,884 flip-flops (missed, known issues) | `make synth` |
+| Setup and hold at 2,777 ps before placement | setup met, worst slack 779.4 ps at WC; hold −27.7 ps (WC) and −52.9 ps (BC) at ports, closed by the layout flow | `make synth` |
+| ckd_cmd layout at 2,777 ps, routed | setup WNS 426.3 ps (WC) and 698.7 ps (BC), hold WNS 65.6 ps (WC) and −6.5 ps (BC, missed, known issues), reset recovery 1,055.7 ps (WC) and 1,480.5 ps (BC), removal 124.5 ps (WC) and 41.7 ps (BC), 0 unrouted nets, 0 router DRC violations, 1 h 13 min at 21.4 GB peak | `make pnr`, ckd_cmd |
+| ckd_dmrs layout at 2,777 ps, routed | setup WNS 578.3 ps (WC) and 809.0 ps (BC), hold WNS 70.8 ps (WC) and 9.6 ps (BC), reset recovery 1,246.2 ps (WC) and 1,533.1 ps (BC), removal 33.5 ps (WC) and 14.9 ps (BC), 0 unrouted nets, 0 router DRC violations, 38 min at 12.8 GB peak | `make pnr`, ckd_dmrs |
