@@ -99,12 +99,10 @@ Missed targets
   with no router violation and meets setup, recovery and removal at both
   corners and hold at WC, but fails hold at BC by 6.5 ps (−11.9 ps over all
   endpoints), from ``desc_beat_i`` into the write data of the descriptor queue
-  macro. Hold repair after global routing left 20 ps on every endpoint, and
-  routing took more from this path. Two runs were made with the present
-  constraints: the first stopped at the flow's cap of 20% hold buffers, the
-  second, with the cap at 40%, gives this figure. A register on the
-  descriptor beats ahead of the queue write would launch the path from a flop
-  of the unit instead of the port, and was not built.
+  macro. Hold repair after global routing leaves 20 ps on every endpoint, and
+  routing takes more from this path. A register on the descriptor beats ahead
+  of the queue write would launch the path from a flop of the unit instead of
+  the port, and was not built.
 
 * The float model without CPE correction must show at least ten times the
   raw BER of the corrected model on the phase-noise channel. The four-layer

@@ -26,12 +26,12 @@ def match(pattern, text, where):
 
 
 CORNERS = ("WC", "BC")
+PATHS = [f"{check} {corner}" for check in ("setup", "hold", "recovery", "removal") for corner in CORNERS]
 
 
 # a slack printed as -0.0 was negative before rounding
 def negative(slack):
     return math.copysign(1.0, slack) < 0
-PATHS = [f"{check} {corner}" for check in ("setup", "hold", "recovery", "removal") for corner in CORNERS]
 
 
 def timing(path, routed):
