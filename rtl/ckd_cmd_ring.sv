@@ -259,12 +259,35 @@ module ckd_cmd_ring
   end
 
   // queue ram, one descriptor beat per word
-  logic ram_request;
-  logic [$clog2(RamWords)-1:0] ram_addr;
+  localparam int unsigned RamAddrBits = $clog2(RamWords);
 
-  assign head_blocked_o = beat_write;
-  assign ram_request = head_read_i || beat_write;
-  assign ram_addr = head_read_i ? {head_entry, head_beat_i} : {fill_q[EntryBits-1:0], beat_q};
+  logic ram_request;
+  logic [RamAddrBits-1:0] ram_addr;
+  logic write_q;
+  logic [RamAddrBits-1:0] write_addr_q;
+  logic [BeatBits-1:0] write_data_q;
+
+  // Beats are written a cycle after they arrive, so the ram data pins are driven from flops of
+  // this unit and not straight from the port. The last beat of an entry is still being written
+  // in the first cycle that the entry shows at the head, and head_blocked_o covers that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= beat_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_write) begin
+      write_addr_q <= {fill_q[EntryBits-1:0], beat_q};
+      write_data_q <= desc_beat_i.data;
+    end
+  end
+
+  assign head_blocked_o = write_q;
+  assign ram_request = head_read_i || write_q;
+  assign ram_addr = head_read_i ? {head_entry, head_beat_i} : write_addr_q;
 
   ckd_ram_sp #(
       .Words(RamWords),
@@ -274,7 +297,7 @@ module ckd_cmd_ring
       .req_i  (ram_request),
       .we_i   (!head_read_i),
       .addr_i (ram_addr),
-      .wdata_i(desc_beat_i.data),
+      .wdata_i(write_data_q),
       .rdata_o(head_data_o)
   );
 
@@ -351,7 +374,7 @@ module ckd_cmd_ring
   else $error("ckd_cmd_ring: consumer index above ring size");
 
   port_shared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_read_i && beat_write))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_read_i && write_q))
   else $error("ckd_cmd_ring: head read in the cycle of a beat write");
 
   queue_in_ring_order :
