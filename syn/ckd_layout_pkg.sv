@@ -1,0 +1,16 @@
+package ckd_layout_pkg;
+  import ckd_pkg::*;
+
+  // reduced size of the unit layouts, one antenna lane and one layer lane
+  localparam cfg_t CfgLayout = '{
+      NumAntennas: 1,
+      NumLayers: 1,
+      MaxPrbs: CfgDefault.MaxPrbs,
+      AddrWidth: CfgDefault.AddrWidth,
+      IdWidth: CfgDefault.IdWidth,
+      QueueDepth: CfgDefault.QueueDepth,
+      MaxReads: CfgDefault.MaxReads,
+      MaxWrites: CfgDefault.MaxWrites
+  };
+
+endpackage
