@@ -1,4 +1,5 @@
-PNR_TOPS  ?= ckd_dmrs ckd_cmd
+# every unit of ckd_top, smallest first
+PNR_TOPS  ?= ckd_dmrs ckd_cmd ckd_dma ckd_tint ckd_llr ckd_ls ckd_eq ckd_cov ckd_fint ckd_tdec ckd_wgt
 PNR_CORES ?= 4
 PNR_STAGE ?= finish
 PNR_DIR   := $(abspath $(BUILD))/pnr
@@ -12,7 +13,14 @@ pnr_report = $(PNR_DIR)/logs/asap7/$(1)/base/6_report.log
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_TOPS)) $(addprefix pnr-report-,$(PNR_TOPS))
 
-pnr: $(addprefix pnr-,$(PNR_TOPS))
+# Every layout runs, one at a time because detailed routing takes most of the
+# memory, and the target fails at the end if any of them failed.
+pnr:
+	@failed=""; for top in $(PNR_TOPS); do \
+	  $(MAKE) --no-print-directory pnr-$$top || failed="$$failed $$top"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed" >&2; exit 1; fi; \
+	echo "pnr: passed: $(PNR_TOPS)"
 
 # synthesis, floorplan, placement, clock tree, routing and the final report
 $(addprefix pnr-,$(PNR_TOPS)): pnr-%: synth-check-flow synth-scripts

@@ -1,5 +1,14 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
+# size
+# ckd_dmrs and ckd_cmd are laid out whole. Every other unit is past 40,000
+# cells and is laid out at the reduced configuration of ckd_layout_pkg.
+CKD_LAYOUT_WHOLE = ckd_dmrs ckd_cmd
+export VERILOG_FILES := $(VERILOG_FILES) $(CKD_SYN_DIR)/ckd_layout_pkg.sv
+ifeq ($(filter $(DESIGN_NAME),$(CKD_LAYOUT_WHOLE)),)
+export VERILOG_TOP_PARAMS = Cfg ckd_layout_pkg::CfgLayout
+endif
+
 # floorplan
 # At 40% the core holds the RAM macros with their halos and leaves the
 # standard cells of a unit well under half of the remaining rows.
