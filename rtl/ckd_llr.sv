@@ -25,14 +25,23 @@ module ckd_llr
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  localparam int unsigned NumLayers = Cfg.NumLayers;
   localparam int unsigned Stages = 6;
   localparam int unsigned Depth = Stages + 1;
 
   typedef struct packed {
     logic data;
-    logic [MaxLayers-1:0] layer_data;
+    logic [NumLayers-1:0] layer_data;
     logic last_of_job;
   } tag_t;
+
+  // output of the built lanes, widened to llr_t at the port
+  typedef struct packed {
+    logic [NumLayers-1:0][MaxQm-1:0][7:0] llr;
+    logic data;
+    logic [NumLayers-1:0] layer_data;
+    logic last_of_job;
+  } lane_llr_t;
 
   // input select
   logic advance;
@@ -44,12 +53,12 @@ module ckd_llr
   /* verilator lint_on UNUSEDSIGNAL */
   logic accept;
   logic report_start_ready;
-  logic [MaxLayers-1:0] in_layer_data;
+  logic [NumLayers-1:0] in_layer_data;
 
   assign in_valid = job_i.dfts ? tdec_valid_i : eq_valid_i;
   assign in_data = job_i.dfts ? tdec_i : eq_i;
   // every sample of the transform decoder is data for its layer
-  assign in_layer_data = job_i.dfts ? '1 : eq_i.layer_data;
+  assign in_layer_data = job_i.dfts ? '1 : eq_i.layer_data[NumLayers-1:0];
   assign advance = skid_ready;
   // the job's last transfer waits until the report has read its sums
   assign in_ready = advance && (report_start_ready || !in_data.last_of_job);
@@ -103,18 +112,18 @@ module ckd_llr
   end
 
   // input registers, held for unused layers
-  cplx16_t [MaxLayers-1:0] x0_q;
-  logic [MaxLayers-1:0][23:0] sinr0_q;
-  logic [MaxLayers-1:0] load;
+  cplx16_t [NumLayers-1:0] x0_q;
+  logic [NumLayers-1:0][23:0] sinr0_q;
+  logic [NumLayers-1:0] load;
 
   always_comb begin
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       load[layer] = advance && accept && in_data.data && job_i.layer_enable[layer];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       if (load[layer]) begin
         x0_q[layer] <= in_data.x[layer];
         sinr0_q[layer] <= in_data.sinr[layer];
@@ -126,9 +135,9 @@ module ckd_llr
   end
 
   // demappers
-  logic [MaxLayers-1:0][MaxQm-1:0][7:0] llr;
+  logic [NumLayers-1:0][MaxQm-1:0][7:0] llr;
 
-  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : g_layer
     logic [Stages-1:0] step;
 
     always_comb begin
@@ -151,7 +160,8 @@ module ckd_llr
   end
 
   // output
-  llr_t skid_in;
+  lane_llr_t skid_in;
+  lane_llr_t skid_out;
   logic skid_valid;
 
   always_comb begin
@@ -159,7 +169,7 @@ module ckd_llr
     skid_in.data = tag_q[Depth-1].data;
     skid_in.layer_data = tag_q[Depth-1].layer_data;
     skid_in.last_of_job = tag_q[Depth-1].last_of_job;
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       if (job_i.layer_enable[layer] && tag_q[Depth-1].data) begin
         skid_in.llr[layer] = llr[layer];
       end
@@ -167,7 +177,7 @@ module ckd_llr
   end
 
   ckd_skid #(
-      .T(llr_t)
+      .T(lane_llr_t)
   ) u_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -177,8 +187,19 @@ module ckd_llr
       .in_i       (skid_in),
       .out_valid_o(skid_valid),
       .out_ready_i(llr_ready_i),
-      .out_o      (llr_o)
+      .out_o      (skid_out)
   );
+
+  // unbuilt lanes read as zero
+  always_comb begin
+    llr_o = '0;
+    llr_o.data = skid_out.data;
+    llr_o.last_of_job = skid_out.last_of_job;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      llr_o.llr[layer] = skid_out.llr[layer];
+      llr_o.layer_data[layer] = skid_out.layer_data[layer];
+    end
+  end
 
   assign llr_valid_o = skid_valid;
 
@@ -226,7 +247,7 @@ module ckd_llr
   else $error("ckd_llr: valid on the input the job does not select");
 
   // multiplier operands of disabled layers, compared with their values one cycle earlier
-  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_held
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : g_held
     logic held_q;
 
     always_ff @(posedge clk_i) begin
@@ -249,7 +270,7 @@ module ckd_llr
     else $error("%m: multiplier operand of a disabled layer moved");
   end
 
-  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_lane_checks
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : g_lane_checks
     disabled_layer_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !job_i.layer_enable[layer] |-> (skid_in.llr[layer] == '0))

@@ -23,6 +23,8 @@ module ckd_llr_report
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam int unsigned NumAntennas = Cfg.NumAntennas;
+  localparam int unsigned NumLayers = Cfg.NumLayers;
   localparam int unsigned SumWidth = 48;
   localparam int unsigned BitlenWidth = 6;
   localparam int unsigned MantissaIndexWidth = 7;
@@ -41,14 +43,14 @@ module ckd_llr_report
   localparam int unsigned CfoDepth = 6;
   localparam int unsigned OpWidth = 4;
   localparam int unsigned StepWidth = 3;
-  localparam int unsigned ReadSteps = 2 * MaxLayers;
+  localparam int unsigned ReadSteps = 2 * NumLayers;
   localparam int unsigned RecipStages = 5;
   localparam logic [StepWidth-1:0] PrepLastStep = StepWidth'(RecipStages + 1);
   localparam logic [StepWidth-1:0] RunLastStep = StepWidth'(ReadSteps - 1);
   localparam logic [OpWidth-1:0] SinrCountOp = OpWidth'(0);
   localparam logic [OpWidth-1:0] RsrpCountOp = OpWidth'(1);
   localparam logic [OpWidth-1:0] FirstSinrOp = OpWidth'(2);
-  localparam logic [OpWidth-1:0] FirstRsrpOp = OpWidth'(2 + MaxLayers);
+  localparam logic [OpWidth-1:0] FirstRsrpOp = OpWidth'(2 + NumLayers);
   localparam logic [DbAccWidth-1:0] Log2Step = DbAccWidth'(197283);
   localparam logic signed [DbWidth-1:0] DbZero = -DbWidth'(32768);
   localparam logic signed [DiffWidth-1:0] SinrOffset = DiffWidth'(6165);
@@ -88,8 +90,8 @@ module ckd_llr_report
 
   // The job constants (the decibels of the two counts and the reciprocal of
   // the prb count) are formed once the job's first transfer arrives. The last
-  // transfer then waits at the input for the eight steps in which its sums
-  // and slope are read, so they are never copied.
+  // transfer then waits at the input for the two steps per layer in which its
+  // sums and slope are read, so they are never copied.
   report_state_e state_q;
   logic [StepWidth-1:0] step_q;
   logic prep_first;
@@ -174,7 +176,7 @@ module ckd_llr_report
     for (int unsigned position = 0; position < MaxPositions; position++) begin
       segments += 3'(segment_mask[position]);
     end
-    for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+    for (int unsigned antenna = 0; antenna < NumAntennas; antenna++) begin
       antennas += 3'(job_i.antenna_enable[antenna]);
     end
   end
@@ -188,7 +190,7 @@ module ckd_llr_report
   end
 
   // decibel pipeline, one operand per step: the counts in the first two
-  // steps of the preparation, the sums in the eight steps of the run
+  // steps of the preparation, the sums in the two steps per layer of the run
   logic log_issue;
   logic [OpWidth-1:0] log_op;
   logic [SumWidth-1:0] log_operand;
@@ -212,12 +214,21 @@ module ckd_llr_report
   assign log_op = (state_q == ReportRun) ? FirstSinrOp + OpWidth'(step_q) : OpWidth'(step_q);
 
   always_comb begin
-    case (log_op)
-      SinrCountOp: log_operand = SumWidth'(sinr_count_q);
-      RsrpCountOp: log_operand = SumWidth'(rsrp_count_q);
-      4'd2, 4'd3, 4'd4, 4'd5: log_operand = SumWidth'(sums_i.sinr[2'(log_op-FirstSinrOp)]);
-      default: log_operand = sums_i.rsrp[2'(log_op-FirstRsrpOp)];
-    endcase
+    log_operand = '0;
+    if (log_op == SinrCountOp) begin
+      log_operand = SumWidth'(sinr_count_q);
+    end
+    if (log_op == RsrpCountOp) begin
+      log_operand = SumWidth'(rsrp_count_q);
+    end
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      if (log_op == FirstSinrOp + OpWidth'(layer)) begin
+        log_operand = SumWidth'(sums_i.sinr[layer]);
+      end
+      if (log_op == FirstRsrpOp + OpWidth'(layer)) begin
+        log_operand = sums_i.rsrp[layer];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,7 +377,15 @@ module ckd_llr_report
   assign cfo_issue = (state_q == ReportRun);
   assign cfo_layer = step_q[2:1];
   assign cfo_high  = step_q[0];
-  assign cfo_sum   = $signed(sums_i.cfo[cfo_layer]);
+
+  always_comb begin
+    cfo_sum = '0;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      if (cfo_layer == 2'(layer)) begin
+        cfo_sum = $signed(sums_i.cfo[layer]);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,34 +458,42 @@ module ckd_llr_report
     return result;
   endfunction
 
-  // report fields as they are formed; unused layers stay zero
-  report_t report_q;
+  // report fields as they are formed; unused and unbuilt layers stay zero
+  report_layer_t [  NumLayers-1:0] report_q;
+  logic signed   [ReportWidth-1:0] cfo_field;
+
+  assign cfo_field = saturate_report(
+      (CfoProductWidth'(cfo_hz_q) + CfoProductWidth'(1 << 14)) >>> 15
+  );
 
   always_ff @(posedge clk_i) begin
     if (prep_first) begin
       report_q <= '0;
     end
-    if (log_sum && job_i.layer_enable[log_layer]) begin
-      if (log_rsrp) begin
-        report_q.layer[log_layer].rsrp <= log_field;
-      end else begin
-        report_q.layer[log_layer].sinr <= log_field;
-      end
-    end
-    if (cfo_post_q[3] && job_i.layer_enable[cfo_layer_q[5]]) begin
-      report_q.layer[cfo_layer_q[5]].cfo <=
-          saturate_report((CfoProductWidth'(cfo_hz_q) + CfoProductWidth'(1 << 14)) >>> 15);
-    end
-    if (run_first) begin
-      for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-        if (job_i.layer_enable[layer]) begin
-          report_q.layer[layer].timing <= timing_report(slope_i.slope[layer]);
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      if (log_sum && (log_layer == 2'(layer)) && job_i.layer_enable[layer]) begin
+        if (log_rsrp) begin
+          report_q[layer].rsrp <= log_field;
+        end else begin
+          report_q[layer].sinr <= log_field;
         end
+      end
+      if (cfo_post_q[3] && (cfo_layer_q[5] == 2'(layer)) && job_i.layer_enable[layer]) begin
+        report_q[layer].cfo <= cfo_field;
+      end
+      if (run_first && job_i.layer_enable[layer]) begin
+        report_q[layer].timing <= timing_report(slope_i.slope[layer]);
       end
     end
   end
 
-  assign report_o = report_q;
+  always_comb begin
+    report_o = '0;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      report_o.layer[layer] = report_q[layer];
+    end
+  end
+
   assign report_valid_o = (state_q == ReportDone);
   assign idle_o = (state_q == ReportIdle);
 
