@@ -7,12 +7,22 @@ CKD_LAYOUT_WHOLE = ckd_dmrs ckd_cmd
 export VERILOG_FILES := $(VERILOG_FILES) $(CKD_SYN_DIR)/ckd_layout_pkg.sv
 ifeq ($(filter $(DESIGN_NAME),$(CKD_LAYOUT_WHOLE)),)
 export VERILOG_TOP_PARAMS = Cfg ckd_layout_pkg::CfgLayout
+# A reduced unit keeps the ports of every lane, so it has more pins than the
+# perimeter of its core holds at the flow's two tracks between pins.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # floorplan
 # At 40% the core holds the RAM macros with their halos and leaves the
-# standard cells of a unit well under half of the remaining rows.
+# standard cells of a unit well under half of the remaining rows. ckd_cmd
+# drives about 4,000 output bits from flops, and the hold buffers of the
+# output allowance, four or five per bit, crowd the rows along its pins, so
+# its core is set at 30%.
+ifeq ($(DESIGN_NAME),ckd_cmd)
+export CORE_UTILIZATION ?= 30
+else
 export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
