@@ -1,6 +1,7 @@
 module ckd_tdec
   import ckd_pkg::*;
   import ckd_tdec_pkg::*;
+  import ckd_tdec_twiddle_pkg::SlotFirstPrbs;
 #(
     parameter cfg_t Cfg = CfgDefault
 ) (
@@ -22,6 +23,16 @@ module ckd_tdec
 
   localparam int unsigned EntryDepth = 8;
   localparam int unsigned SampleCountWidth = 16;
+
+  function automatic logic [SlotCount-1:0] built_slots(int unsigned max_prbs);
+    logic [SlotCount-1:0] built;
+    for (int unsigned slot = 0; slot < SlotCount; slot++) begin
+      built[slot] = max_prbs >= SlotFirstPrbs[slot];
+    end
+    return built;
+  endfunction
+
+  localparam logic [SlotCount-1:0] BuiltSlots = built_slots(Cfg.MaxPrbs);
 
   typedef logic [SampleCountWidth-1:0] sample_count_t;
 
@@ -212,23 +223,30 @@ module ckd_tdec
   assign stage_in[0].q  = take_sample ? $signed({in_q.x.q[15], in_q.x.q, 1'b0}) : 18'sd0;
   assign stage_valid[0] = 1'b1;
 
+  // slots that no transform of at most Cfg.MaxPrbs prbs uses are left out and pass their
+  // input on, as an inactive stage does
   for (genvar slot = 0; slot < SlotCount; slot++) begin : g_stage
-    ckd_tdec_stage #(
-        .Slot(slot)
-    ) u_stage (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (clear),
-        .advance_i  (advance),
-        .active_i   (active[slot]),
-        .radix_i    (radix[slot]),
-        .length_i   (length[slot]),
-        .step_i     (step[slot]),
-        .in_valid_i (stage_valid[slot]),
-        .in_i       (stage_in[slot]),
-        .out_valid_o(stage_valid[slot+1]),
-        .out_o      (stage_in[slot+1])
-    );
+    if (BuiltSlots[slot]) begin : g_built
+      ckd_tdec_stage #(
+          .Slot(slot)
+      ) u_stage (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .clear_i    (clear),
+          .advance_i  (advance),
+          .active_i   (active[slot]),
+          .radix_i    (radix[slot]),
+          .length_i   (length[slot]),
+          .step_i     (step[slot]),
+          .in_valid_i (stage_valid[slot]),
+          .in_i       (stage_in[slot]),
+          .out_valid_o(stage_valid[slot+1]),
+          .out_o      (stage_in[slot+1])
+      );
+    end else begin : g_pass
+      assign stage_valid[slot+1] = stage_valid[slot];
+      assign stage_in[slot+1] = stage_in[slot];
+    end
   end
 
   ckd_tdec_point u_point (
@@ -359,6 +377,11 @@ module ckd_tdec
   no_sample_during_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain |-> !take_sample)
   else $error("ckd_tdec: input taken while the pipeline is flushed");
+
+  slot_built :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    take_sample |-> ((active[SlotCount-1:0] & ~BuiltSlots) == '0))
+  else $error("ckd_tdec: prb count %0d needs a stage slot that is not built", job_i.prb_count);
 
   size_supported :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) take_sample |-> (points != '0))

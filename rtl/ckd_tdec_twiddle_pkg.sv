@@ -13,6 +13,9 @@ package ckd_tdec_twiddle_pkg;
     logic [16:0] gain;
   } size_t;
 
+  // smallest prb count whose transform uses each stage slot
+  localparam int unsigned SlotFirstPrbs[6] = '{1, 2, 6, 18, 25, 5};
+
   // {T[1024 - k], T[k]} with T[k] = round(2^16 sin(pi k / 2048))
   localparam logic [2*SineWidth-1:0] Pair[PairEntries] = '{
       {17'd65536, 17'd0},

@@ -6,7 +6,9 @@ section of the numerics chapter. The quarter-wave table is folded at the
 octant: entry k holds T[k] and T[1024 - k] for k = 0 to 512, so one read gives
 both the sine and the cosine of a phase. The later stage slots reach few of
 its entries over all sizes, and those entries are listed per slot so that
-each slot builds only its own part of the table.
+each slot builds only its own part of the table. The smallest prb count that
+uses each slot is listed as well, so that a configuration with fewer prbs
+leaves out the slots that none of its sizes reach.
 """
 
 import math
@@ -57,6 +59,19 @@ def slot_plan(twos, threes, fives):
     return front + [None] * (SLOTS - len(front) - fives) + [5] * fives
 
 
+def first_prbs():
+    """Smallest prb count whose transform uses each stage slot."""
+    first = [None] * SLOTS
+    for prbs in range(1, MAX_PRBS + 1):
+        counts = exponents(prbs)
+        if counts is None:
+            continue
+        for slot, radix in enumerate(slot_plan(*counts)):
+            if radix is not None and first[slot] is None:
+                first[slot] = prbs
+    return first
+
+
 def used_entries():
     """Octant-folded table entries that each slot reads, over every size."""
     used = [set() for _ in range(SLOTS)]
@@ -97,6 +112,10 @@ def render():
         "    logic [31:0] step;",
         "    logic [16:0] gain;",
         "  } size_t;",
+        "",
+        "  // smallest prb count whose transform uses each stage slot",
+        f"  localparam int unsigned SlotFirstPrbs[{SLOTS}] = "
+        f"'{{{', '.join(str(n) for n in first_prbs())}}};",
         "",
         "  // {T[1024 - k], T[k]} with T[k] = round(2^16 sin(pi k / 2048))",
         "  localparam logic [2*SineWidth-1:0] Pair[PairEntries] = '{",
