@@ -1,5 +1,19 @@
-module tb_ckd_tdec;
+module tb_ckd_tdec
   import ckd_pkg::*;
+#(
+    parameter int unsigned MaxPrbs = CfgDefault.MaxPrbs
+);
+
+  localparam cfg_t Cfg = '{
+      NumAntennas: CfgDefault.NumAntennas,
+      NumLayers: CfgDefault.NumLayers,
+      MaxPrbs: MaxPrbs,
+      AddrWidth: CfgDefault.AddrWidth,
+      IdWidth: CfgDefault.IdWidth,
+      QueueDepth: CfgDefault.QueueDepth,
+      MaxReads: CfgDefault.MaxReads,
+      MaxWrites: CfgDefault.MaxWrites
+  };
 
   localparam int unsigned MaxTransfers = 1 << 17;
   localparam int unsigned TimeoutCycles = 4_000_000;
@@ -23,7 +37,9 @@ module tb_ckd_tdec;
   // initial RAM requests would then reach the first edge.
   initial rst_n = 1'b0;
 
-  ckd_tdec dut (
+  ckd_tdec #(
+      .Cfg(Cfg)
+  ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .flush_i    (flush),

@@ -34,7 +34,7 @@ ERROR_BOUND_DB = -55.0
 SIZES = [n for n in range(1, 274) if tdec.factor(n) is not None]
 
 
-def make_jobs(seed):
+def make_jobs(seed, max_prbs=SIZES[-1]):
     """Each job: prbs, abort point, full rate, valid and ready percent, reset, gap, transfers.
 
     The abort point is the transfer count after which the job is flushed or, with reset set,
@@ -118,7 +118,14 @@ def make_jobs(seed):
         reset = int(number % 3 == 2)
         job(prbs, rows, abort=point, valid=valid, ready=ready, reset=reset, gap=0)
         job(prbs, rows, valid=valid, ready=ready)
-    return jobs
+
+    # A build for fewer prbs takes the jobs it supports. The job ahead of a full-rate one keeps
+    # its gap, for the reason above.
+    kept = [entry for entry in jobs if entry[0] <= max_prbs]
+    for index in range(len(kept) - 1):
+        if kept[index + 1][2] and not kept[index][2]:
+            kept[index] = kept[index][:6] + (1,) + kept[index][7:]
+    return kept
 
 
 def expected_rows(job_index, prbs, rows):
@@ -139,8 +146,8 @@ def expected_rows(job_index, prbs, rows):
     return out
 
 
-def generate(seed, stim, expect):
-    jobs = make_jobs(seed)
+def generate(seed, stim, expect, max_prbs):
+    jobs = make_jobs(seed, max_prbs)
     with open(stim, "w") as stim_file, open(expect, "w") as expect_file:
         for index, job in enumerate(jobs):
             prbs, abort_after, full_rate, valid, ready, reset, gap, rows = job
@@ -157,7 +164,7 @@ def generate(seed, stim, expect):
                     expect_file.write(f"rate {index} {sum(r[0] for r in rows)}\n")
 
 
-def check(stim, expect, got):
+def check(stim, expect, got, max_prbs):
     failures = 0
     want = [line.split() for line in open(expect) if line.strip()]
     have = [line.split() for line in open(got) if line.strip()]
@@ -214,8 +221,9 @@ def check(stim, expect, got):
     # every size must have run to its end with data
     ran = {prbs for index, prbs, rows in jobs
            if any(h[1] == "1" for h in got_by_job.get(str(index), []))}
-    missing = [prbs for prbs in SIZES if prbs not in ran]
-    print(f"{len(SIZES) - len(missing)} of {len(SIZES)} transform sizes ran to their end")
+    sizes = [prbs for prbs in SIZES if prbs <= max_prbs]
+    missing = [prbs for prbs in sizes if prbs not in ran]
+    print(f"{len(sizes) - len(missing)} of {len(sizes)} transform sizes ran to their end")
     if missing:
         print(f"FAIL: sizes without a complete job: {missing}")
         failures += 1
@@ -249,15 +257,17 @@ def main():
     gen.add_argument("--seed", type=int, default=1)
     gen.add_argument("--stim", required=True)
     gen.add_argument("--expect", required=True)
+    gen.add_argument("--max-prbs", type=int, default=SIZES[-1])
     chk = sub.add_parser("check")
     chk.add_argument("--stim", required=True)
     chk.add_argument("--expect", required=True)
     chk.add_argument("--got", required=True)
+    chk.add_argument("--max-prbs", type=int, default=SIZES[-1])
     args = parser.parse_args()
     if args.command == "gen":
-        generate(args.seed, args.stim, args.expect)
+        generate(args.seed, args.stim, args.expect, args.max_prbs)
         return 0
-    return check(args.stim, args.expect, args.got)
+    return check(args.stim, args.expect, args.got, args.max_prbs)
 
 
 if __name__ == "__main__":
