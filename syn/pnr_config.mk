@@ -1,14 +1,25 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # size
-# ckd_dmrs and ckd_cmd are laid out whole. Every other unit is past 40,000
-# cells and is laid out at the reduced configuration of ckd_layout_pkg.
+# ckd_dmrs and ckd_cmd are laid out whole. The other units are past 40,000
+# cells and are laid out at the reduced configurations of ckd_layout_pkg.
+# ckd_tdec at one PRB builds its first stage slot only, so the other five
+# slots are laid out as ckd_tdec_stage tops of their own, one flow variant
+# each (slot1 to slot5).
 CKD_LAYOUT_WHOLE = ckd_dmrs ckd_cmd
+CKD_LAYOUT_REDUCED = ckd_dma ckd_tint ckd_llr ckd_ls ckd_eq ckd_cov ckd_fint ckd_wgt
 export VERILOG_FILES := $(VERILOG_FILES) $(CKD_SYN_DIR)/ckd_layout_pkg.sv
-ifeq ($(filter $(DESIGN_NAME),$(CKD_LAYOUT_WHOLE)),)
+ifneq ($(filter $(DESIGN_NAME),$(CKD_LAYOUT_REDUCED)),)
 export VERILOG_TOP_PARAMS = Cfg ckd_layout_pkg::CfgLayout
+else ifeq ($(DESIGN_NAME),ckd_tdec)
+export VERILOG_TOP_PARAMS = Cfg ckd_layout_pkg::CfgLayoutTdec
+else ifeq ($(DESIGN_NAME),ckd_tdec_stage)
+export VERILOG_TOP_PARAMS = Slot $(patsubst slot%,%,$(FLOW_VARIANT))
+endif
+
 # A reduced unit keeps the ports of every lane, so it has more pins than the
 # perimeter of its core holds at the flow's two tracks between pins.
+ifneq ($(filter $(DESIGN_NAME),$(CKD_LAYOUT_REDUCED) ckd_tdec),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 

@@ -79,9 +79,12 @@ def drc(path):
 
 # The cts stage reads the reports written after clock tree synthesis, so that
 # a unit whose routing is still running can be read.
+# A layout is named by its top module, or by the module and its flow variant
+# joined by a dot (ckd_tdec_stage.slot4).
 def summary(work, design, stage):
-    reports = work / "reports/asap7" / design / "base"
-    logs = work / "logs/asap7" / design / "base"
+    module, _, variant = design.partition(".")
+    reports = work / "reports/asap7" / module / (variant or "base")
+    logs = work / "logs/asap7" / module / (variant or "base")
     routed = stage == "finish"
     cts = timing(reports / "4_cts_timing.rpt", False)
     if routed:
@@ -129,7 +132,7 @@ def summary(work, design, stage):
 
 def main():
     if len(sys.argv) < 4 or sys.argv[2] not in ("cts", "finish"):
-        sys.exit("usage: pnr_report.py WORK_HOME cts|finish DESIGN...")
+        sys.exit("usage: pnr_report.py WORK_HOME cts|finish LAYOUT...")
     work = Path(sys.argv[1])
     failed = False
     try:
