@@ -1,5 +1,5 @@
-// the job, the grid tags and the weights carry fields for other units
-/* verilator lint_off UNUSEDPARAM */
+// The job, the grid tags and the weights carry fields for other units, and
+// lanes past the ones built are not read.
 /* verilator lint_off UNUSEDSIGNAL */
 module ckd_eq
   import ckd_pkg::*;
@@ -29,8 +29,9 @@ module ckd_eq
     output logic idle_o
 );
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_on UNUSEDPARAM */
 
+  localparam int unsigned NumLayers = Cfg.NumLayers;
+  localparam int unsigned NumAntennas = Cfg.NumAntennas;
   localparam int unsigned Banks = 2;
   localparam int unsigned OffsetWidth = 4;
   localparam int unsigned ExpWidth = 6;
@@ -40,13 +41,18 @@ module ckd_eq
   localparam int unsigned Depth = 11;
   localparam int unsigned SumWidth = 17;
   localparam int unsigned LayerWidth = $clog2(MaxLayers);
-  localparam int unsigned Pairs = MaxLayers / 2;
-  localparam int unsigned PairWidth = 2 * MaxAntennas * $bits(cplx16_t);
+  localparam int unsigned Pairs = (NumLayers + 1) / 2;
+  localparam int unsigned LaneWidth = NumAntennas * $bits(cplx16_t);
   localparam int unsigned PrbAddrWidth = $clog2(CarrierPrbs);
   localparam int unsigned PtrsEntries = 12;
   localparam int unsigned EntryWidth = $clog2(PtrsEntries);
   localparam int unsigned PhaseWidth = 24;
   localparam int unsigned EntryReaders = 8;
+
+  if (NumLayers == 0 || NumLayers > MaxLayers || NumAntennas == 0 || NumAntennas > MaxAntennas)
+  begin : g_size_check
+    $error("ckd_eq: one to four antenna lanes and one to four layer lanes can be built");
+  end
 
   // segment header; the mean bias terms serve DFT-s-OFDM
   typedef struct packed {
@@ -329,13 +335,13 @@ module ckd_eq
 
   // stage enable of kept REs, per layer; a PT-RS RE steps only its port's layer
   logic [Depth:0] live;
-  logic [Depth:0][MaxLayers-1:0] lane;
-  logic [Depth:0][MaxLayers-1:0] step;
+  logic [Depth:0][NumLayers-1:0] lane;
+  logic [Depth:0][NumLayers-1:0] step;
 
   always_comb begin
     for (int unsigned stage = 0; stage <= Depth; stage++) begin
       live[stage] = valid_q[stage] && tag_q[stage].keep;
-      for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
         lane[stage][layer] = !tag_q[stage].ptrs || (!tag_q[stage].ptrs_end &&
             (tag_q[stage].ptrs_layer == LayerWidth'(layer)));
         step[stage][layer] = advance && live[stage] && job_i.layer_enable[layer] &&
@@ -349,17 +355,16 @@ module ckd_eq
   logic ptrs_read;
   prb_t read_prb;
   logic [Pairs-1:0] pair_enable;
-  logic [Pairs-1:0][PairWidth-1:0] write_pair;
-  logic [Pairs-1:0][PairWidth-1:0] read_pair[Banks];
+  cplx16_t [NumLayers-1:0][NumAntennas-1:0] read_weights[Banks];
 
   assign read_now  = accept && tag_in.load && !is_ptrs;
   assign ptrs_read = accept && ptrs_re;
   assign read_prb  = is_ptrs ? grid_i.prb : prb_now;
 
   always_comb begin
-    for (int unsigned pair = 0; pair < Pairs; pair++) begin
-      pair_enable[pair] = job_i.layer_enable[2*pair] || job_i.layer_enable[2*pair+1];
-      write_pair[pair]  = {weights_i.w[2*pair+1], weights_i.w[2*pair]};
+    pair_enable = '0;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      pair_enable[layer/2] = pair_enable[layer/2] || job_i.layer_enable[layer];
     end
   end
 
@@ -367,13 +372,23 @@ module ckd_eq
     localparam logic BankId = logic'(bank);
 
     for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
+      localparam int unsigned PairLayers = (int'(NumLayers) > 2 * pair + 1) ? 2 : 1;
+      localparam int unsigned PairWidth = PairLayers * LaneWidth;
+
       logic write;
       logic read;
+      logic [PairWidth-1:0] write_pair;
+      logic [PairWidth-1:0] read_pair;
 
       assign write = write_busy && (write_layer_q == '0) && (weights_i.bank == BankId) &&
           pair_enable[pair];
       assign read = (input_bank == BankId) && ((read_now && pair_enable[pair]) ||
           (ptrs_read && (ptrs_layer_in[LayerWidth-1:1] == (LayerWidth - 1)'(pair))));
+
+      for (genvar layer = 0; layer < PairLayers; layer++) begin : g_layer
+        assign write_pair[layer*LaneWidth+:LaneWidth] = weights_i.w[2*pair+layer][NumAntennas-1:0];
+        assign read_weights[bank][2*pair+layer] = read_pair[layer*LaneWidth+:LaneWidth];
+      end
 
       ckd_ram_sp #(
           .Words(CarrierPrbs),
@@ -383,21 +398,22 @@ module ckd_eq
           .req_i  (write || read),
           .we_i   (write),
           .addr_i (write ? PrbAddrWidth'(weights_i.prb) : PrbAddrWidth'(read_prb)),
-          .wdata_i(write_pair[pair]),
-          .rdata_o(read_pair[bank][pair])
+          .wdata_i(write_pair),
+          .rdata_o(read_pair)
       );
     end
   end
 
   // per-prb and PT-RS meta values
-  logic [MaxLayers-1:0][ExpWidth-1:0] w_exp;
+  logic [NumLayers-1:0][ExpWidth-1:0] w_exp;
   logic [PhaseWidth-1:0] ptrs_phase;
-  logic [MaxLayers-1:0][InvWidth-1:0] meta_inv_beta;
-  phase16_t [MaxLayers-1:0] layer_drift;
-  logic [MaxLayers-1:0][ExpWidth-1:0] meta_inv_beta_exp;
-  logic [MaxLayers-1:0][SinrWidth-1:0] meta_sinr;
+  logic [NumLayers-1:0][InvWidth-1:0] meta_inv_beta;
+  phase16_t [NumLayers-1:0] layer_drift;
+  logic [NumLayers-1:0][ExpWidth-1:0] meta_inv_beta_exp;
+  logic [NumLayers-1:0][SinrWidth-1:0] meta_sinr;
 
   ckd_eq_meta #(
+      .Layers    (NumLayers),
       .Entries   (PtrsEntries),
       .EntryWidth(EntryWidth),
       .LayerWidth(LayerWidth),
@@ -444,15 +460,15 @@ module ckd_eq
   );
 
   // grid and weight registers
-  cplx16_t [MaxAntennas-1:0] y0_q;
-  cplx16_t [MaxAntennas-1:0] y1_q;
-  logic [MaxAntennas-1:0][SumWidth-1:0] y_sum1_q;
-  logic [MaxAntennas-1:0][SumWidth-1:0] y_diff1_q;
-  cplx16_t [MaxLayers-1:0][MaxAntennas-1:0] w1_q;
-  logic [MaxLayers-1:0] load_step;
+  cplx16_t [NumAntennas-1:0] y0_q;
+  cplx16_t [NumAntennas-1:0] y1_q;
+  logic [NumAntennas-1:0][SumWidth-1:0] y_sum1_q;
+  logic [NumAntennas-1:0][SumWidth-1:0] y_diff1_q;
+  cplx16_t [NumLayers-1:0][NumAntennas-1:0] w1_q;
+  logic [NumLayers-1:0] load_step;
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+    for (int unsigned antenna = 0; antenna < NumAntennas; antenna++) begin
       if (accept && job_i.antenna_enable[antenna]) begin
         y0_q[antenna] <= grid_i.re[antenna];
       end
@@ -461,7 +477,7 @@ module ckd_eq
 
   always_ff @(posedge clk_i) begin
     if (advance && live[0]) begin
-      for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+      for (int unsigned antenna = 0; antenna < NumAntennas; antenna++) begin
         if (job_i.antenna_enable[antenna]) begin
           y1_q[antenna] <= y0_q[antenna];
           y_sum1_q[antenna] <= SumWidth'($signed(
@@ -480,18 +496,17 @@ module ckd_eq
   end
 
   always_comb begin
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       load_step[layer] = advance && valid_q[0] && tag_q[0].load && job_i.layer_enable[layer] &&
           lane[0][layer];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
-      for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      for (int unsigned antenna = 0; antenna < NumAntennas; antenna++) begin
         if (load_step[layer] && job_i.antenna_enable[antenna]) begin
-          w1_q[layer][antenna] <= read_pair[tag_q[0].bank][layer/2][(layer%2)*PairWidth/2+
-              antenna*$bits(cplx16_t)+:$bits(cplx16_t)];
+          w1_q[layer][antenna] <= read_weights[tag_q[0].bank][layer][antenna];
         end
       end
     end
@@ -499,17 +514,17 @@ module ckd_eq
 
   // per-layer datapath; DFT-s-OFDM takes the segment mean of the bias terms
   cplx16_t [MaxLayers-1:0] x;
-  logic [MaxLayers-1:0][InvWidth-1:0] inv_beta;
-  logic [MaxLayers-1:0][ExpWidth-1:0] inv_beta_exp;
-  logic [MaxLayers-1:0][SinrWidth-1:0] sinr;
-  phase16_t [MaxLayers-1:0] layer_cpe;
-  phase16_t [1:0][MaxLayers-1:0] cpe_sets;
+  logic [NumLayers-1:0][InvWidth-1:0] inv_beta;
+  logic [NumLayers-1:0][ExpWidth-1:0] inv_beta_exp;
+  logic [NumLayers-1:0][SinrWidth-1:0] sinr;
+  phase16_t [NumLayers-1:0] layer_cpe;
+  phase16_t [1:0][NumLayers-1:0] cpe_sets;
 
   always_comb begin
     inv_beta = meta_inv_beta;
     inv_beta_exp = meta_inv_beta_exp;
     sinr = meta_sinr;
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       layer_cpe[layer] = '0;
       if (job_i.ptrs && !tag_q[6].ptrs) begin
         layer_cpe[layer] = cpe_sets[tag_q[6].cpe_set][layer];
@@ -522,7 +537,7 @@ module ckd_eq
     end
   end
 
-  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer_path
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : g_layer_path
     logic [Depth:0] layer_step;
     logic phase_step;
     logic table_step;
@@ -542,6 +557,7 @@ module ckd_eq
         (live[10] && lane[10][layer])) && job_i.layer_enable[layer];
 
     ckd_eq_layer #(
+        .Antennas (NumAntennas),
         .TermWidth(TermWidth),
         .Depth    (Depth)
     ) u_layer (
@@ -555,7 +571,7 @@ module ckd_eq
         .first_i         (tag_q[4].first),
         .ptrs_i          (tag_q[4].ptrs),
         .ptrs_phase_i    (ptrs_phase),
-        .antenna_enable_i(job_i.antenna_enable),
+        .antenna_enable_i(job_i.antenna_enable[NumAntennas-1:0]),
         .w_i             (w1_q[layer]),
         .y_i             (y1_q),
         .y_sum_i         (y_sum1_q),
@@ -570,6 +586,11 @@ module ckd_eq
     );
   end
 
+  // unbuilt layers read as zero
+  for (genvar layer = NumLayers; layer < MaxLayers; layer++) begin : g_unbuilt_layer
+    assign x[layer] = '0;
+  end
+
   // output, to the demapper or for DFT-s-OFDM to the transform decoder
   logic skid_valid;
   logic out_ready;
@@ -580,7 +601,7 @@ module ckd_eq
 
   always_comb begin
     skid_in = '0;
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       if (job_i.layer_enable[layer] && tag_q[Depth].data) begin
         skid_in.x[layer] = x[layer];
         skid_in.sinr[layer] = sinr[layer];
@@ -644,7 +665,9 @@ module ckd_eq
   assign close = advance && valid_q[Depth] && tag_q[Depth].ptrs_end;
   assign job_end = skid_valid && out_ready && skid_out.last_of_job;
 
-  ckd_eq_cpe u_cpe (
+  ckd_eq_cpe #(
+      .Layers(NumLayers)
+  ) u_cpe (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush_i),
@@ -763,8 +786,27 @@ module ckd_eq
     else $error("ckd_eq: disabled layer reaches the output");
   end
 
+  for (genvar layer = NumLayers; layer < MaxLayers; layer++) begin : g_unbuilt_checks
+    unbuilt_layer_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (skid_in.x[layer] == '0) && (skid_in.sinr[layer] == '0))
+    else $error("ckd_eq: unbuilt layer reaches the output");
+
+    unbuilt_layer_off :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      accept |-> !job_i.layer_enable[layer])
+    else $error("ckd_eq: job enables layer %0d, which is not built", layer);
+  end
+
+  for (genvar antenna = NumAntennas; antenna < MaxAntennas; antenna++) begin : g_unbuilt_antenna
+    unbuilt_antenna_off :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      accept |-> !job_i.antenna_enable[antenna])
+    else $error("ckd_eq: job enables antenna %0d, which is not built", antenna);
+  end
+
   // disabled antennas and layers hold their multiplier operands and products
-  for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna_held
+  for (genvar antenna = 0; antenna < NumAntennas; antenna++) begin : g_antenna_held
     logic held_q;
 
     always_ff @(posedge clk_i) begin
@@ -783,7 +825,7 @@ module ckd_eq
     ))
     else $error("ckd_eq: disabled antenna multiplier operands moved");
 
-    for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer
+    for (genvar layer = 0; layer < NumLayers; layer++) begin : g_layer
       disabled_antenna_layer_held :
       assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> $stable(
           w1_q[layer][antenna]
@@ -798,7 +840,7 @@ module ckd_eq
     end
   end
 
-  for (genvar layer = 0; layer < MaxLayers; layer++) begin : g_layer_held
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : g_layer_held
     logic held_q;
 
     always_ff @(posedge clk_i) begin

@@ -2,7 +2,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module ckd_eq_cpe
   import ckd_pkg::*;
-(
+#(
+    parameter int unsigned Layers = MaxLayers
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -23,7 +25,7 @@ module ckd_eq_cpe
     input logic taken_i,
     output logic measuring_o,
     output logic ready_o,
-    output phase16_t [1:0][MaxLayers-1:0] cpe_o,
+    output phase16_t [1:0][Layers-1:0] cpe_o,
     output logic idle_o
 );
 
@@ -486,9 +488,11 @@ module ckd_eq_cpe
     end
   end
 
-  // per-layer cpe of the two symbols that can be in flight
+  // Per-layer cpe of the two symbols that can be in flight. The sequence
+  // steps through every layer at any size, so its timing does not depend on
+  // the lanes built, and the values of unbuilt layers are dropped.
   phase16_t rounded;
-  phase16_t [1:0][MaxLayers-1:0] cpe_q;
+  phase16_t [1:0][Layers-1:0] cpe_q;
   logic interpolation_done;
 
   assign rounded = phase16_t'((product_q + ProductWidth'(1 << 14)) >>> 15);
@@ -499,8 +503,12 @@ module ckd_eq_cpe
       cpe_q <= '0;
     end else if (flush_i || clear_i) begin
       cpe_q <= '0;
-    end else if (product_valid_q) begin
-      cpe_q[interpolation_set_q][product_layer_q] <= product_base_q + rounded;
+    end else begin
+      for (int unsigned layer = 0; layer < Layers; layer++) begin
+        if (product_valid_q && (product_layer_q == LayerWidth'(layer))) begin
+          cpe_q[interpolation_set_q][layer] <= product_base_q + rounded;
+        end
+      end
     end
   end
 

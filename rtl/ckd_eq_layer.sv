@@ -1,6 +1,7 @@
 module ckd_eq_layer
   import ckd_pkg::*;
 #(
+    parameter int unsigned Antennas = MaxAntennas,
     parameter int unsigned TermWidth = 33,
     parameter int unsigned Depth = 11
 ) (
@@ -17,11 +18,11 @@ module ckd_eq_layer
     input logic first_i,
     input logic ptrs_i,
     input logic [23:0] ptrs_phase_i,
-    input logic [MaxAntennas-1:0] antenna_enable_i,
-    input cplx16_t [MaxAntennas-1:0] w_i,
-    input cplx16_t [MaxAntennas-1:0] y_i,
-    input logic [MaxAntennas-1:0][16:0] y_sum_i,
-    input logic [MaxAntennas-1:0][16:0] y_diff_i,
+    input logic [Antennas-1:0] antenna_enable_i,
+    input cplx16_t [Antennas-1:0] w_i,
+    input cplx16_t [Antennas-1:0] y_i,
+    input logic [Antennas-1:0][16:0] y_sum_i,
+    input logic [Antennas-1:0][16:0] y_diff_i,
     input logic [5:0] w_exp_i,
     input logic [15:0] inv_beta_i,
     input logic [5:0] inv_beta_exp_i,
@@ -66,11 +67,11 @@ module ckd_eq_layer
   // re = yr*(wr + wi) - wi*(yr + yi), im = yr*(wr + wi) + wr*(yi - yr).
   // The weight sum is formed ahead of its multiply in the same stage, because
   // the weights change per PRB and a registered sum would need a second copy.
-  logic signed [MaxAntennas-1:0][TermWidth-1:0] shared_q;
-  logic signed [MaxAntennas-1:0][TermWidth-1:0] sum_product_q;
-  logic signed [MaxAntennas-1:0][TermWidth-1:0] diff_product_q;
+  logic signed [Antennas-1:0][TermWidth-1:0] shared_q;
+  logic signed [Antennas-1:0][TermWidth-1:0] sum_product_q;
+  logic signed [Antennas-1:0][TermWidth-1:0] diff_product_q;
 
-  for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna
+  for (genvar antenna = 0; antenna < Antennas; antenna++) begin : g_antenna
     logic signed [SumWidth-1:0] weight_sum;
 
     assign weight_sum = SumWidth'($signed(w_i[antenna].i)) + SumWidth'($signed(w_i[antenna].q));
@@ -92,7 +93,7 @@ module ckd_eq_layer
     end
   end
 
-  // antenna sum; unused antennas contribute zero
+  // antenna sum; unused and unbuilt antennas contribute zero
   logic signed [MaxAntennas-1:0][TermWidth-1:0] shared;
   logic signed [MaxAntennas-1:0][TermWidth-1:0] sum_product;
   logic signed [MaxAntennas-1:0][TermWidth-1:0] diff_product;
@@ -102,7 +103,10 @@ module ckd_eq_layer
   logic signed [AccWidth-1:0] acc_im_q;
 
   always_comb begin
-    for (int unsigned antenna = 0; antenna < MaxAntennas; antenna++) begin
+    shared = '0;
+    sum_product = '0;
+    diff_product = '0;
+    for (int unsigned antenna = 0; antenna < Antennas; antenna++) begin
       shared[antenna] = antenna_enable_i[antenna] ? shared_q[antenna] : '0;
       sum_product[antenna] = antenna_enable_i[antenna] ? sum_product_q[antenna] : '0;
       diff_product[antenna] = antenna_enable_i[antenna] ? diff_product_q[antenna] : '0;
@@ -306,7 +310,7 @@ module ckd_eq_layer
   assign x_o = x_q;
 
 `ifndef SYNTHESIS
-  for (genvar antenna = 0; antenna < MaxAntennas; antenna++) begin : g_antenna_checks
+  for (genvar antenna = 0; antenna < Antennas; antenna++) begin : g_antenna_checks
     disabled_antenna_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !antenna_enable_i[antenna] |->

@@ -1,6 +1,7 @@
 module ckd_eq_meta
   import ckd_pkg::*;
 #(
+    parameter int unsigned Layers = MaxLayers,
     parameter int unsigned Entries = 12,
     parameter int unsigned EntryWidth = $clog2(Entries),
     parameter int unsigned LayerWidth = $clog2(MaxLayers),
@@ -45,12 +46,12 @@ module ckd_eq_meta
     input logic stage7_ptrs_i,
     input logic [EntryWidth-1:0] stage7_entry_i,
     input logic output_slot_i,
-    output logic [MaxLayers-1:0][ExpWidth-1:0] w_exp_o,
+    output logic [Layers-1:0][ExpWidth-1:0] w_exp_o,
     output logic [PhaseWidth-1:0] ptrs_phase_o,
-    output logic [MaxLayers-1:0][InvWidth-1:0] inv_beta_o,
-    output phase16_t [MaxLayers-1:0] drift_o,
-    output logic [MaxLayers-1:0][ExpWidth-1:0] inv_beta_exp_o,
-    output logic [MaxLayers-1:0][SinrWidth-1:0] sinr_o
+    output logic [Layers-1:0][InvWidth-1:0] inv_beta_o,
+    output phase16_t [Layers-1:0] drift_o,
+    output logic [Layers-1:0][ExpWidth-1:0] inv_beta_exp_o,
+    output logic [Layers-1:0][SinrWidth-1:0] sinr_o
 );
 
   localparam int unsigned Banks = 2;
@@ -158,7 +159,7 @@ module ckd_eq_meta
   // Per-prb values sit in two slots that alternate by prb. The 12 REs of the
   // prb in between span the stages below the last, so the prb two back has
   // left the pipeline when a slot is loaded again.
-  meta_t [Slots-1:0][MaxLayers-1:0] meta_q;
+  meta_t [Slots-1:0][Layers-1:0] meta_q;
 
   // Meta words land one cycle after their read, the last layer's in time for
   // the exponent shift of the prb's first RE. The cfo is registered and then
@@ -217,11 +218,16 @@ module ckd_eq_meta
   assign drift = 16'(drift_cfo_q * drift_distance_q);
 
   always_ff @(posedge clk_i) begin
-    if (capture_q && !capture_ptrs_q) begin
-      meta_q[capture_slot_q][capture_layer_q].sinr <= captured.sinr;
-      meta_q[capture_slot_q][capture_layer_q].inv_beta_exp <= captured.inv_beta_exp;
-      meta_q[capture_slot_q][capture_layer_q].inv_beta <= captured.inv_beta;
-      meta_q[capture_slot_q][capture_layer_q].w_exp <= captured.w_exp;
+    for (int unsigned layer = 0; layer < Layers; layer++) begin
+      if (capture_q && !capture_ptrs_q && (capture_layer_q == LayerWidth'(layer))) begin
+        meta_q[capture_slot_q][layer].sinr <= captured.sinr;
+        meta_q[capture_slot_q][layer].inv_beta_exp <= captured.inv_beta_exp;
+        meta_q[capture_slot_q][layer].inv_beta <= captured.inv_beta;
+        meta_q[capture_slot_q][layer].w_exp <= captured.w_exp;
+      end
+      if (drift_valid_q && !drift_ptrs_q && (drift_layer_q == LayerWidth'(layer))) begin
+        meta_q[drift_slot_q][layer].cfo <= drift;
+      end
     end
     if (capture_q) begin
       drift_cfo_q <= captured.cfo;
@@ -230,9 +236,6 @@ module ckd_eq_meta
       drift_distance_q <= capture_distance_q;
       drift_ptrs_q <= capture_ptrs_q;
       drift_entry_q <= capture_entry_q;
-    end
-    if (drift_valid_q && !drift_ptrs_q) begin
-      meta_q[drift_slot_q][drift_layer_q].cfo <= drift;
     end
   end
 
@@ -266,7 +269,7 @@ module ckd_eq_meta
 
   // values of the stage that takes them
   always_comb begin
-    for (int unsigned layer = 0; layer < MaxLayers; layer++) begin
+    for (int unsigned layer = 0; layer < Layers; layer++) begin
       w_exp_o[layer] = meta_q[stage4_slot_i][layer].w_exp;
       inv_beta_o[layer] = meta_q[stage6_slot_i][layer].inv_beta;
       drift_o[layer] = meta_q[stage6_slot_i][layer].cfo;
