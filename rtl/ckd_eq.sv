@@ -156,6 +156,21 @@ module ckd_eq
     end
   end
 
+  // slope and report sums of the built layers
+  slope_t header_slope;
+  report_sums_t header_sums;
+
+  always_comb begin
+    header_slope = '0;
+    header_sums  = '0;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      header_slope.slope[layer] = weights_i.slope.slope[layer];
+      header_sums.rsrp[layer] = weights_i.sums.rsrp[layer];
+      header_sums.cfo[layer] = weights_i.sums.cfo[layer];
+      header_sums.sinr[layer] = weights_i.sums.sinr[layer];
+    end
+  end
+
   // The slope is the job's own and the sums of the last header cover the
   // whole job, so one copy of each serves both banks.
   always_ff @(posedge clk_i) begin
@@ -166,8 +181,8 @@ module ckd_eq
           mean_inv_beta_exp: weights_i.inv_beta_exp[0],
           mean_inv_beta: weights_i.inv_beta[0]
       };
-      slope_q <= weights_i.slope;
-      sums_q <= weights_i.sums;
+      slope_q <= header_slope;
+      sums_q <= header_sums;
     end
   end
 
@@ -756,7 +771,7 @@ module ckd_eq
 
   slope_per_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    weights_fire && weights_i.header && (complete_q != '0) |-> (weights_i.slope == slope_q))
+    weights_fire && weights_i.header && (complete_q != '0) |-> (header_slope == slope_q))
   else $error("ckd_eq: segment header with a slope other than the job's");
 
   write_sequence_held :
@@ -789,7 +804,9 @@ module ckd_eq
   for (genvar layer = NumLayers; layer < MaxLayers; layer++) begin : g_unbuilt_checks
     unbuilt_layer_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (skid_in.x[layer] == '0) && (skid_in.sinr[layer] == '0))
+      (skid_in.x[layer] == '0) && (skid_in.sinr[layer] == '0) &&
+        (out_payload.slope.slope[layer] == '0) && (out_payload.sums.rsrp[layer] == '0) &&
+        (out_payload.sums.cfo[layer] == '0) && (out_payload.sums.sinr[layer] == '0))
     else $error("ckd_eq: unbuilt layer reaches the output");
 
     unbuilt_layer_off :

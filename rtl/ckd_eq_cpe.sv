@@ -488,9 +488,9 @@ module ckd_eq_cpe
     end
   end
 
-  // Per-layer cpe of the two symbols that can be in flight. The sequence
-  // steps through every layer at any size, so its timing does not depend on
-  // the lanes built, and the values of unbuilt layers are dropped.
+  // Per-layer cpe of the two symbols that can be in flight. The interpolation
+  // steps through all four layers whatever the lanes built, and the values of
+  // unbuilt layers are dropped here.
   phase16_t rounded;
   phase16_t [1:0][Layers-1:0] cpe_q;
   logic interpolation_done;
