@@ -496,7 +496,11 @@ Command unit
 ckd_cmd fetches descriptors into a single-port queue RAM of one beat per word.
 Descriptor beats arrive from ckd_dma without backpressure, so a beat write wins
 the RAM port, and the sequencer loads the head descriptor into its descriptor
-register on the cycles between beats. The completion record is formed from
+register on the cycles between beats. A beat is registered and written in the
+cycle after it arrives, so the RAM pins are driven from flops of ckd_cmd and
+not from its input. The last beat of an entry is therefore still being written
+in the first cycle that the entry is at the head, and the head is held for
+that cycle as for any beat write. The completion record is formed from
 the registers that hold the job's state until its record is written, and is
 not stored a second time.
 
@@ -963,7 +967,8 @@ sinr and 3·sinr, because every Kn is a few pairs of adjacent ones
 
 The report of ckd_llr forms the decibels of the two counts and the reciprocal
 of the PRB count when the job's first transfer arrives. The job's last
-transfer then waits at the input for eight cycles, in which its sums enter
+transfer then waits at the input for two cycles per built layer (eight at
+four layers), in which its sums enter
 the decibel pipeline and the two halves of each CFO sum pass one multiplier,
 so the sums are never copied into registers. Each field is written into the
 report as it leaves its pipeline.

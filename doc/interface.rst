@@ -61,7 +61,8 @@ types provided the field names match. The data width is 256 bits on AXI4 and
    * - ``MaxPrbs``
      - 273
      - PRBs held by the channel, covariance and weight RAMs, and the largest
-       ``prb_count`` that validation accepts
+       ``prb_count`` that validation accepts. ckd_tdec builds only the
+       transform stages that a transform of at most ``MaxPrbs`` PRBs uses.
    * - ``AddrWidth``
      - 48
      - AXI4 address width
