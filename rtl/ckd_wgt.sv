@@ -133,7 +133,9 @@ module ckd_wgt
     end
   end
 
-  ckd_wgt_build u_build (
+  ckd_wgt_build #(
+      .Cfg(Cfg)
+  ) u_build (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
@@ -152,7 +154,9 @@ module ckd_wgt
       .busy_o     (stage_busy[0])
   );
 
-  ckd_wgt_ldl u_ldl (
+  ckd_wgt_ldl #(
+      .Cfg(Cfg)
+  ) u_ldl (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
@@ -166,7 +170,9 @@ module ckd_wgt
       .busy_o     (stage_busy[1])
   );
 
-  ckd_wgt_subst u_subst (
+  ckd_wgt_subst #(
+      .Cfg(Cfg)
+  ) u_subst (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
@@ -220,7 +226,9 @@ module ckd_wgt
     end
   end
 
-  ckd_wgt_out u_out (
+  ckd_wgt_out #(
+      .Cfg(Cfg)
+  ) u_out (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),

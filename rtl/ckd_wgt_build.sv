@@ -2,16 +2,14 @@ module ckd_wgt_build
   import ckd_pkg::*;
   import ckd_wgt_pkg::*;
 #(
+    parameter cfg_t Cfg = CfgDefault,
     parameter type chan_rsp_t = ckd_pkg::chan_rsp_t,
-    parameter type cov_rsp_t  = ckd_pkg::cov_rsp_t
+    parameter type cov_rsp_t = ckd_pkg::cov_rsp_t
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      flush_i,
-    // only the fields of this stage are read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  job_t                      job_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      in_valid_i,
     output logic                      in_ready_o,
     // slope, sums and first are taken in the unit top
@@ -28,6 +26,13 @@ module ckd_wgt_build
     output cplx16_t   [MaxLayers-1:0] h_o,
     output logic                      busy_o
 );
+
+  // only the fields of this stage are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign job = built_lanes(job_i, Cfg.NumAntennas, Cfg.NumLayers);
 
   localparam int unsigned Entries = Size + OffEntries;
   localparam int unsigned ScaleStep = 0;
@@ -112,7 +117,7 @@ module ckd_wgt_build
   always_ff @(posedge clk_i) begin
     if (load) begin
       logic [33:0] scaled;
-      scaled = (34'(job_i.dmrs_scale) * 34'd46341 + 34'd16384) >> 15;
+      scaled = (34'(job.dmrs_scale) * 34'd46341 + 34'd16384) >> 15;
       scale_q <= (scaled > 34'h1ffff) ? ScaleWidth'(17'h1ffff) : scaled[ScaleWidth-1:0];
     end
   end
@@ -202,7 +207,7 @@ module ckd_wgt_build
     logic signed [CmulWidth-1:0] k2_q;
     logic signed [CmulWidth-1:0] k3_q;
 
-    assign enable = run && job_i.layer_enable[l];
+    assign enable = run && job.layer_enable[l];
     assign a_sum = 17'(operand_a.i) + 17'(operand_a.q);
     assign b_negated_sum = -(GainWidth + 1)'(operand_b.im) - (GainWidth + 1)'(operand_b.re);
     assign b_difference = (GainWidth + 1)'(operand_b.re) - (GainWidth + 1)'(operand_b.im);
@@ -249,9 +254,9 @@ module ckd_wgt_build
     always_ff @(posedge clk_i) begin
       if (load) begin
         for (int unsigned a = 0; a < MaxAntennas; a++) begin
-          h_q[l][a] <= (job_i.layer_enable[l] && job_i.antenna_enable[a]) ? chan_i.h[l][a] : '0;
+          h_q[l][a] <= (job.layer_enable[l] && job.antenna_enable[a]) ? chan_i.h[l][a] : '0;
         end
-      end else if (scale_valid && job_i.layer_enable[l] && job_i.antenna_enable[antenna_out]) begin
+      end else if (scale_valid && job.layer_enable[l] && job.antenna_enable[antenna_out]) begin
         h_q[l][antenna_out].i <= scaled_re;
         h_q[l][antenna_out].q <= scaled_im;
       end
@@ -263,7 +268,7 @@ module ckd_wgt_build
 
   always_comb begin
     for (int unsigned l = 0; l < MaxLayers; l++) begin
-      product_masked[l] = job_i.layer_enable[l] ? product[l] : '0;
+      product_masked[l] = job.layer_enable[l] ? product[l] : '0;
     end
   end
 
@@ -304,7 +309,7 @@ module ckd_wgt_build
   always_comb begin
     r_re = '0;
     r_im = '0;
-    if (job_i.antenna_enable[row_out] && job_i.antenna_enable[col_out]) begin
+    if (job.antenna_enable[row_out] && job.antenna_enable[col_out]) begin
       if (row_out == col_out) begin
         r_re = r_diag_q[row_out];
       end else begin
@@ -399,7 +404,7 @@ module ckd_wgt_build
     if (load) begin
       ctx_q.pass.tag <= tag_i;
       for (int unsigned l = 0; l < MaxLayers; l++) begin
-        ctx_q.pass.cfo[l] <= job_i.layer_enable[l] ? chan_i.cfo[l] : '0;
+        ctx_q.pass.cfo[l] <= job.layer_enable[l] ? chan_i.cfo[l] : '0;
       end
     end else if (norm_valid) begin
       ctx_q.pass.t <= t_q;
@@ -428,17 +433,17 @@ module ckd_wgt_build
 `ifndef SYNTHESIS
   disabled_layer_contributes_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run |-> (product_masked[0] == '0 || job_i.layer_enable[0]) &&
-            (product_masked[1] == '0 || job_i.layer_enable[1]) &&
-            (product_masked[2] == '0 || job_i.layer_enable[2]) &&
-            (product_masked[3] == '0 || job_i.layer_enable[3]))
+    run |-> (product_masked[0] == '0 || job.layer_enable[0]) &&
+            (product_masked[1] == '0 || job.layer_enable[1]) &&
+            (product_masked[2] == '0 || job.layer_enable[2]) &&
+            (product_masked[3] == '0 || job.layer_enable[3]))
   else $error("ckd_wgt_build: a disabled layer reached the sum");
 
   // the flush cycle may already carry the next job's enables
   disabled_antenna_contributes_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     sum_valid &&
-    !(job_i.antenna_enable[row_out] && job_i.antenna_enable[col_out]) |->
+    !(job.antenna_enable[row_out] && job.antenna_enable[col_out]) |->
       half_q[0] == '0 && half_q[1] == '0 && r_re == '0 && r_im == '0)
   else $error("ckd_wgt_build: a disabled antenna reached the sum");
 
@@ -476,9 +481,9 @@ module ckd_wgt_build
       k2_past_q <= g_lane[l].k2_q;
       k3_past_q <= g_lane[l].k3_q;
       h_past_q <= h_q[l];
-      layer_held_q <= rst_ni && !job_i.layer_enable[l];
+      layer_held_q <= rst_ni && !job.layer_enable[l];
       for (int unsigned a = 0; a < MaxAntennas; a++) begin
-        lane_held_q[a] <= rst_ni && !(job_i.layer_enable[l] && job_i.antenna_enable[a]);
+        lane_held_q[a] <= rst_ni && !(job.layer_enable[l] && job.antenna_enable[a]);
       end
     end
 

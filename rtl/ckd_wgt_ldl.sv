@@ -2,14 +2,13 @@ module ckd_wgt_ldl
   import ckd_pkg::*;
   import ckd_wgt_pkg::*;
   import ckd_wgt_ldl_pkg::*;
-(
+#(
+    parameter cfg_t Cfg = CfgDefault
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
-    // only the fields of this stage are read
-    /* verilator lint_off UNUSEDSIGNAL */
     input job_t job_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic in_valid_i,
     output logic in_ready_o,
     input matrix_t in_i,
@@ -18,6 +17,13 @@ module ckd_wgt_ldl
     output factor_t out_o,
     output logic busy_o
 );
+
+  // only the fields of this stage are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign job = built_lanes(job_i, Cfg.NumAntennas, Cfg.NumLayers);
 
   localparam int unsigned StepWidth = unsigned'($clog2(LdlSteps));
   localparam int unsigned SlotWidth = unsigned'($clog2(LdlSlots));
@@ -139,9 +145,9 @@ module ckd_wgt_ldl
   issued_t column_issue;
   issued_t schur_issue;
 
-  assign pivot_issue  = lookup(PivotOps[step_q], head_q, full_q, job_i.antenna_enable);
-  assign column_issue = lookup(ColumnOps[step_q], head_q, full_q, job_i.antenna_enable);
-  assign schur_issue  = lookup(SchurOps[step_q], head_q, full_q, job_i.antenna_enable);
+  assign pivot_issue  = lookup(PivotOps[step_q], head_q, full_q, job.antenna_enable);
+  assign column_issue = lookup(ColumnOps[step_q], head_q, full_q, job.antenna_enable);
+  assign schur_issue  = lookup(SchurOps[step_q], head_q, full_q, job.antenna_enable);
 
   // pivot: b = bitlen(D), Dn = D << (31 - b), y = usat(recip(Dn >> 15), 16),
   // e = 2^46 - Dn y, Y = usat(y 2^16 + rnd(y e, 30), 32)
@@ -494,10 +500,10 @@ module ckd_wgt_ldl
   unused_antenna_not_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pivot_issue.valid || column_issue.valid || schur_issue.valid) |->
-      (!pivot_issue.valid || job_i.antenna_enable[pivot_issue.k]) &&
-      (!column_issue.valid || job_i.antenna_enable[column_issue.row]) &&
-      (!schur_issue.valid || (job_i.antenna_enable[schur_issue.row] &&
-                              job_i.antenna_enable[schur_issue.col])))
+      (!pivot_issue.valid || job.antenna_enable[pivot_issue.k]) &&
+      (!column_issue.valid || job.antenna_enable[column_issue.row]) &&
+      (!schur_issue.valid || (job.antenna_enable[schur_issue.row] &&
+                              job.antenna_enable[schur_issue.col])))
   else $error("ckd_wgt_ldl: op issued on an unused antenna");
 
   array_ops_apart :

@@ -2,15 +2,13 @@ module ckd_wgt_out
   import ckd_pkg::*;
   import ckd_wgt_pkg::*;
 #(
+    parameter cfg_t Cfg = CfgDefault,
     parameter type weights_t = ckd_pkg::weights_t
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           flush_i,
-    // only the fields of this stage are read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  job_t                           job_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           in_valid_i,
     output logic                           in_ready_o,
     input  result_t                        in_i,
@@ -23,6 +21,13 @@ module ckd_wgt_out
     input  logic     [          1:0]       bank_busy_i,
     output logic                           busy_o
 );
+
+  // only the fields of this stage are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign job = built_lanes(job_i, Cfg.NumAntennas, Cfg.NumLayers);
 
   localparam int unsigned NormStep = 0;
   localparam int unsigned WeightStep = 1;
@@ -115,13 +120,13 @@ module ckd_wgt_out
 
   assign norm_layer = 2'(step - StepWidth'(NormStep));
   assign norm_issue = run && (step < StepWidth'(NormStep + MaxLayers)) &&
-      job_i.layer_enable[norm_layer];
+      job.layer_enable[norm_layer];
   assign round_layer = 2'(step - StepWidth'(WeightStep));
   assign round_issue = run && (step >= StepWidth'(WeightStep)) &&
       (step < StepWidth'(WeightStep + MaxLayers));
   assign saturate_layer = 2'(step - StepWidth'(WeightStep + 1));
   assign saturate_issue = run && (step >= StepWidth'(WeightStep + 1)) &&
-      (step < StepWidth'(WeightStep + 1 + MaxLayers)) && job_i.layer_enable[saturate_layer];
+      (step < StepWidth'(WeightStep + 1 + MaxLayers)) && job.layer_enable[saturate_layer];
 
   always_comb begin
     magnitude = '0;
@@ -215,7 +220,7 @@ module ckd_wgt_out
 
   // the conjugate is saturated one step after the rounding
   always_ff @(posedge clk_i) begin
-    if (round_issue && job_i.layer_enable[round_layer]) begin
+    if (round_issue && job.layer_enable[round_layer]) begin
       rounded_re_q <= rounded_re;
       rounded_im_q <= rounded_im;
     end
@@ -232,7 +237,7 @@ module ckd_wgt_out
   // an unused layer gets zero, so its exponent never keeps a value from before the first job
   always_ff @(posedge clk_i) begin
     if (round_issue) begin
-      e_q[round_layer] <= job_i.layer_enable[round_layer] ?
+      e_q[round_layer] <= job.layer_enable[round_layer] ?
           6'(7'sd40 + 7'(pass_q.t) - 7'(sh_q[round_layer])) : '0;
     end
   end
@@ -251,11 +256,11 @@ module ckd_wgt_out
     recip_lane = '0;
     if (step >= StepWidth'(OmIssue) && step < StepWidth'(OmIssue + MaxLayers)) begin
       recip_lane  = 2'(step - StepWidth'(OmIssue));
-      recip_issue = run && job_i.layer_enable[recip_lane];
+      recip_issue = run && job.layer_enable[recip_lane];
     end else if (step >= StepWidth'(BetaIssue) && step < StepWidth'(BetaIssue + MaxLayers)) begin
       recip_lane = 2'(step - StepWidth'(BetaIssue));
       recip_of_beta = 1'b1;
-      recip_issue = run && job_i.layer_enable[recip_lane] && (beta_q[recip_lane] != '0);
+      recip_issue = run && job.layer_enable[recip_lane] && (beta_q[recip_lane] != '0);
     end
     recip_x = recip_of_beta ? mb_q[recip_lane] : mo_q[recip_lane];
   end
@@ -298,7 +303,7 @@ module ckd_wgt_out
   assign inverse_lane = 2'(step - StepWidth'(InverseDone));
 
   assign sinr_issue = run && step >= StepWidth'(SinrIssue) &&
-      step < StepWidth'(SinrIssue + MaxLayers) && job_i.layer_enable[sinr_lane];
+      step < StepWidth'(SinrIssue + MaxLayers) && job.layer_enable[sinr_lane];
   assign multiply_a = mean_run ? mean_multiply_a : (BetaSumWidth + 1)'(beta_q[sinr_lane]);
   assign multiply_b = mean_run ? mean_multiply_b : {1'b0, recip_y};
 
@@ -355,9 +360,9 @@ module ckd_wgt_out
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush_i),
-      .start_i         (prb_accept && pass_q.tag.last_prb && job_i.dfts),
+      .start_i         (prb_accept && pass_q.tag.last_prb && job.dfts),
       .beta_sum_i      (beta_sum_q + BetaSumWidth'(beta_q[0])),
-      .prb_count_i     (job_i.prb_count),
+      .prb_count_i     (job.prb_count),
       .done_o          (mean_done),
       .release_i       (header_accept),
       .sinr_o          (mean_sinr),
@@ -391,7 +396,7 @@ module ckd_wgt_out
       beta_sum_q <= '0;
     end else if (flush_i || header_accept) begin
       beta_sum_q <= '0;
-    end else if (prb_accept && job_i.dfts) begin
+    end else if (prb_accept && job.dfts) begin
       beta_sum_q <= beta_sum_q + BetaSumWidth'(beta_q[0]);
     end
   end
@@ -418,19 +423,19 @@ module ckd_wgt_out
       sinr_sum_q <= '0;
     end else if (flush_i) begin
       sinr_sum_q <= '0;
-    end else if (prb_accept && !job_i.dfts) begin
+    end else if (prb_accept && !job.dfts) begin
       for (int unsigned l = 0; l < MaxLayers; l++) begin
-        if (job_i.layer_enable[l]) begin
+        if (job.layer_enable[l]) begin
           sinr_sum_q[l] <= sinr_sum_q[l] + SinrSumWidth'(sinr_q[l]);
         end
       end
-    end else if (header_accept && job_i.dfts) begin
+    end else if (header_accept && job.dfts) begin
       sinr_sum_q[0] <= sinr_sum_q[0] + mean_total;
     end
   end
 
   assign weights_valid_o = result_valid &&
-      (header_q ? (!job_i.dfts || mean_done) : (!pass_q.tag.first || bank_ok_q));
+      (header_q ? (!job.dfts || mean_done) : (!pass_q.tag.first || bank_ok_q));
   assign prb_accept = weights_valid_o && weights_ready_i && !header_q;
   assign header_accept = weights_valid_o && weights_ready_i && header_q;
   assign release_result = (prb_accept && !pass_q.tag.last_prb) || header_accept;
@@ -441,15 +446,15 @@ module ckd_wgt_out
     if (header_q) begin
       weights_o.header = 1'b1;
       weights_o.slope = slope_i;
-      weights_o.position_time2 = job_i.position_time2[pass_q.tag.position];
+      weights_o.position_time2 = job.position_time2[pass_q.tag.position];
       for (int unsigned l = 0; l < MaxLayers; l++) begin
-        if (job_i.layer_enable[l]) begin
+        if (job.layer_enable[l]) begin
           weights_o.sums.rsrp[l] = rsrp_i[l];
           weights_o.sums.cfo[l]  = cfo_sum_i[l];
           weights_o.sums.sinr[l] = sinr_sum_q[l];
         end
       end
-      if (job_i.dfts) begin
+      if (job.dfts) begin
         weights_o.inv_beta[0] = mean_inverse;
         weights_o.inv_beta_exp[0] = mean_inverse_exp;
         weights_o.sinr[0] = mean_sinr;
@@ -459,7 +464,7 @@ module ckd_wgt_out
     end else begin
       weights_o.prb = pass_q.tag.prb;
       for (int unsigned l = 0; l < MaxLayers; l++) begin
-        if (job_i.layer_enable[l]) begin
+        if (job.layer_enable[l]) begin
           weights_o.w[l] = w_q[l];
           weights_o.w_exp[l] = e_q[l];
           weights_o.inv_beta[l] = ib_q[l];
@@ -482,7 +487,7 @@ module ckd_wgt_out
   reciprocal_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     run && step >= StepWidth'(InverseDone) && step < StepWidth'(InverseDone + MaxLayers) &&
-    job_i.layer_enable[inverse_lane] && beta_q[inverse_lane] != '0 |-> recip_valid)
+    job.layer_enable[inverse_lane] && beta_q[inverse_lane] != '0 |-> recip_valid)
   else $error("ckd_wgt_out: reciprocal of beta late");
 
   shared_units_exclusive :
@@ -492,12 +497,12 @@ module ckd_wgt_out
   // the reciprocal and the multiplier serve the layers in turn
   enabled_layer_reciprocal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run && recip_issue |-> job_i.layer_enable[recip_lane])
+    run && recip_issue |-> job.layer_enable[recip_lane])
   else $error("ckd_wgt_out: reciprocal of disabled layer %0d", recip_lane);
 
   enabled_layer_multiplied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run && u_multiply.valid_i |-> job_i.layer_enable[sinr_lane])
+    run && u_multiply.valid_i |-> job.layer_enable[sinr_lane])
   else $error("ckd_wgt_out: sinr multiply of disabled layer %0d", sinr_lane);
 
   // reciprocal operands owed a result since the last flush, of the solves and the mean

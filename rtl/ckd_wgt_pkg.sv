@@ -105,4 +105,13 @@ package ckd_wgt_pkg;
     return y[16] ? 16'hffff : y[15:0];
   endfunction
 
+  // the job as seen by the lanes built, with the enables of the others cleared
+  function automatic job_t built_lanes(job_t job, int unsigned antennas, int unsigned layers);
+    job_t lanes;
+    lanes = job;
+    lanes.antenna_enable = job.antenna_enable & MaxAntennas'((1 << antennas) - 1);
+    lanes.layer_enable = job.layer_enable & MaxLayers'((1 << layers) - 1);
+    return lanes;
+  endfunction
+
 endpackage

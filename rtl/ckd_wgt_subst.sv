@@ -1,14 +1,13 @@
 module ckd_wgt_subst
   import ckd_pkg::*;
   import ckd_wgt_pkg::*;
-(
+#(
+    parameter cfg_t Cfg = CfgDefault
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
-    // only the fields of this stage are read
-    /* verilator lint_off UNUSEDSIGNAL */
     input job_t job_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic in_valid_i,
     output logic in_ready_o,
     input factor_t in_i,
@@ -20,6 +19,13 @@ module ckd_wgt_subst
     input cplx16_t [MaxLayers-1:0] h_i,
     output logic busy_o
 );
+
+  // only the fields of this stage are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign job = built_lanes(job_i, Cfg.NumAntennas, Cfg.NumLayers);
 
   localparam int unsigned Steps = 32;
   localparam int unsigned StepWidth = unsigned'($clog2(Steps));
@@ -105,6 +111,18 @@ module ckd_wgt_subst
     2'd0,
     2'd0
   };
+
+  // Ops on an antenna lane that is not built are not issued. Their L entries
+  // are always zero, so skipping them leaves z and x unchanged.
+  function automatic logic [Ops-1:0] built_ops();
+    logic [Ops-1:0] built;
+    for (int unsigned n = 0; n < Ops; n++) begin
+      built[n] = (32'(OpRow[n]) < Cfg.NumAntennas) && (32'(OpCol[n]) < Cfg.NumAntennas);
+    end
+    return built;
+  endfunction
+
+  localparam logic [Ops-1:0] OpBuilt = built_ops();
 
   typedef struct packed {
     logic valid;
@@ -212,7 +230,7 @@ module ckd_wgt_subst
     index = step_q - StepWidth'(OpFirst);
     issue = '0;
     if (step_q >= StepWidth'(OpFirst) && step_q < StepWidth'(OpFirst + Ops)) begin
-      issue.valid = OpBack[index] ? run_back : run_forward;
+      issue.valid = (OpBack[index] ? run_back : run_forward) && OpBuilt[index];
       issue.back  = OpBack[index];
       issue.sel   = OpSel[index];
       issue.row   = OpRow[index];
@@ -347,7 +365,7 @@ module ckd_wgt_subst
     logic signed [BackWidth-1:0] back_next_re;
     logic signed [BackWidth-1:0] back_next_im;
 
-    assign enable = job_i.layer_enable[2*p+:2];
+    assign enable = job.layer_enable[2*p+:2];
 
     // operands of the shared complex multiplier; a row of z or x is read
     // from its accumulator once its last op has been added
@@ -645,12 +663,12 @@ module ckd_wgt_subst
 
     enabled_layer_multiplied :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      g_lane[p].u_cmul.valid_i |-> job_i.layer_enable[2*p+int'(issue.sel)])
+      g_lane[p].u_cmul.valid_i |-> job.layer_enable[2*p+int'(issue.sel)])
     else $error("ckd_wgt_subst: lane %0d multiplied a disabled layer", p);
 
     enabled_layer_paired :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      g_lane[p].pair_valid[0] |-> job_i.layer_enable[2*p+int'(pair_issue.sel)])
+      g_lane[p].pair_valid[0] |-> job.layer_enable[2*p+int'(pair_issue.sel)])
     else $error("ckd_wgt_subst: lane %0d paired a disabled layer", p);
 
     for (genvar s = 0; s < 2; s++) begin : g_layer
@@ -658,7 +676,7 @@ module ckd_wgt_subst
         for (int unsigned a = 0; a < Size; a++) begin
           zq_past_q[s][a] <= g_lane[p].back_zq_q[s][a];
         end
-        held_q[s] <= rst_ni && !job_i.layer_enable[2*p+s];
+        held_q[s] <= rst_ni && !job.layer_enable[2*p+s];
       end
 
       for (genvar a = 0; a < Size; a++) begin : g_antenna
