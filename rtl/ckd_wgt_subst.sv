@@ -112,14 +112,11 @@ module ckd_wgt_subst
     2'd0
   };
 
-  // Ops on an antenna lane that is not built are not issued. Their L entries
-  // are always zero, so skipping them leaves z and x unchanged.
+  // ops on an antenna that is not built only ever subtract zero, so they are skipped
   function automatic logic [Ops-1:0] built_ops();
-    logic [Ops-1:0] built;
     for (int unsigned n = 0; n < Ops; n++) begin
-      built[n] = (32'(OpRow[n]) < Cfg.NumAntennas) && (32'(OpCol[n]) < Cfg.NumAntennas);
+      built_ops[n] = (32'(OpRow[n]) < Cfg.NumAntennas) && (32'(OpCol[n]) < Cfg.NumAntennas);
     end
-    return built;
   endfunction
 
   localparam logic [Ops-1:0] OpBuilt = built_ops();
