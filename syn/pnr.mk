@@ -2,7 +2,8 @@
 # or by the module and a flow variant joined by a dot where one module is laid
 # out with several parameter sets (syn/pnr_config.mk gives them).
 PNR_TOPS  ?= ckd_dmrs ckd_cmd ckd_dma ckd_tint ckd_llr ckd_ls ckd_eq ckd_cov ckd_fint \
-  ckd_tdec $(addprefix ckd_tdec_stage.slot,1 2 3 4 5) ckd_wgt
+  ckd_tdec $(addprefix ckd_tdec_stage.slot,1 2 3 4 5) \
+  ckd_wgt_seq ckd_wgt_build ckd_wgt_ldl ckd_wgt_subst ckd_wgt_out
 PNR_CORES ?= 4
 PNR_STAGE ?= finish
 PNR_DIR   := $(abspath $(BUILD))/pnr
