@@ -110,8 +110,12 @@ module ckd_eq
   logic [Banks-1:0] busy_q;
   logic [Banks-1:0] complete_q;
   header_t [Banks-1:0] header_q;
-  slope_t slope_q;
-  report_sums_t sums_q;
+  phase24_t [NumLayers-1:0] slope_q;
+  logic [NumLayers-1:0][47:0] rsrp_q;
+  logic [NumLayers-1:0][31:0] cfo_q;
+  logic [NumLayers-1:0][39:0] sinr_q;
+  slope_t job_slope;
+  report_sums_t job_sums;
   logic weights_open_q;
   logic [LayerWidth-1:0] write_layer_q;
   logic write_busy;
@@ -156,21 +160,6 @@ module ckd_eq
     end
   end
 
-  // slope and report sums of the built layers
-  slope_t header_slope;
-  report_sums_t header_sums;
-
-  always_comb begin
-    header_slope = '0;
-    header_sums  = '0;
-    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
-      header_slope.slope[layer] = weights_i.slope.slope[layer];
-      header_sums.rsrp[layer] = weights_i.sums.rsrp[layer];
-      header_sums.cfo[layer] = weights_i.sums.cfo[layer];
-      header_sums.sinr[layer] = weights_i.sums.sinr[layer];
-    end
-  end
-
   // The slope is the job's own and the sums of the last header cover the
   // whole job, so one copy of each serves both banks.
   always_ff @(posedge clk_i) begin
@@ -181,8 +170,23 @@ module ckd_eq
           mean_inv_beta_exp: weights_i.inv_beta_exp[0],
           mean_inv_beta: weights_i.inv_beta[0]
       };
-      slope_q <= header_slope;
-      sums_q <= header_sums;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        slope_q[layer] <= weights_i.slope.slope[layer];
+        rsrp_q[layer]  <= weights_i.sums.rsrp[layer];
+        cfo_q[layer]   <= weights_i.sums.cfo[layer];
+        sinr_q[layer]  <= weights_i.sums.sinr[layer];
+      end
+    end
+  end
+
+  always_comb begin
+    job_slope = '0;
+    job_sums  = '0;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      job_slope.slope[layer] = slope_q[layer];
+      job_sums.rsrp[layer] = rsrp_q[layer];
+      job_sums.cfo[layer] = cfo_q[layer];
+      job_sums.sinr[layer] = sinr_q[layer];
     end
   end
 
@@ -442,7 +446,7 @@ module ckd_eq
       .flush_i         (flush_i),
       .layer_enable_i  (job_i.layer_enable),
       .prb_start_i     (job_i.prb_start),
-      .slope_i         (slope_q),
+      .slope_i         (job_slope),
       .write_busy_i    (write_busy),
       .write_layer_i   (write_layer_q),
       .weights_i       (weights_i),
@@ -596,7 +600,7 @@ module ckd_eq
         .inv_beta_exp_i  (inv_beta_exp[layer]),
         .drift_i         (layer_drift[layer]),
         .cpe_i           (layer_cpe[layer]),
-        .slope_i         (slope_q.slope[layer]),
+        .slope_i         (job_slope.slope[layer]),
         .x_o             (x[layer])
     );
   end
@@ -658,8 +662,8 @@ module ckd_eq
     out_payload.last_of_symbol = skid_out.last_of_symbol;
     out_payload.last_of_job = skid_out.last_of_job;
     if (skid_out.last_of_job) begin
-      out_payload.sums  = sums_q;
-      out_payload.slope = slope_q;
+      out_payload.sums  = job_sums;
+      out_payload.slope = job_slope;
     end
   end
 
@@ -771,7 +775,8 @@ module ckd_eq
 
   slope_per_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    weights_fire && weights_i.header && (complete_q != '0) |-> (header_slope == slope_q))
+    weights_fire && weights_i.header && (complete_q != '0) |->
+      (weights_i.slope.slope[NumLayers-1:0] == slope_q))
   else $error("ckd_eq: segment header with a slope other than the job's");
 
   write_sequence_held :
