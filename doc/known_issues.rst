@@ -8,15 +8,17 @@ known failures there. The list is empty.
 Features not built
 ------------------
 
-* Layout of the units other than ckd_dmrs and ckd_cmd. ``make pnr`` takes
-  only these two. Detailed routing peaked at 21.4 GB for the 46,504 cells of
-  ckd_cmd and at 12.8 GB for the 29,581 cells of ckd_dmrs, so the next
-  smallest unit, ckd_dma (72,882 cells), would need about 31 to 34 GB by the
-  same measures against the 24 GB of the build machines, and it was not run.
-* Layout of ``ckd_top``. By the same measure its 1,598,711 cells and macros
-  would need about 700 GB. Its timing is the ``make synth`` figure before
-  placement, so the recovery and removal checks of the synchronized reset are
-  timed only in the unit layouts.
+* Layout of the own logic of ckd_wgt and ``ckd_top``. ``make pnr`` lays
+  out ckd_wgt as its sequencer and four solve stages, so the logic of
+  ``ckd_wgt.sv`` itself (tag FIFO, channel RAM, slope and report sums, idle
+  logic) is in no layout, and neither is the reset synchronizer, clock gate
+  and interrupt logic of ``ckd_top``. A synthesis of ckd_wgt at the reduced
+  configuration, run by hand because no make target runs it, gave 91,437
+  cells, too many to route whole on a 24 GB machine.
+* Layout of ``ckd_top`` whole. By the memory of the unit layouts its
+  1,585,954 cells and macros would need about 700 GB. Its timing is the
+  ``make synth`` figure before placement, so the recovery and removal checks
+  of the synchronized reset are timed only in the unit layouts.
 
 * PT-RS phase tracking of DFT-s-OFDM jobs. The descriptor fields are decoded
   and validated (codes 17, 21, 26 and 27), but the reference samples, the CPE
@@ -78,10 +80,10 @@ Failing tests
 Missed targets
 --------------
 
-* Size and leakage budget. ``make synth`` gives 1,598,711 cells and macros
-  and 96,884 flip-flops, against the architecture's budget of 1.2 million and
+* Size and leakage budget. ``make synth`` gives 1,585,954 cells and macros
+  and 97,148 flip-flops, against the architecture's budget of 1.2 million and
   80,000. The synthesis chapter gives the figures by unit.
-* ckd_wgt, the largest unit (339,699 cells), holds its solve state in flops:
+* ckd_wgt, the largest unit (326,934 cells), holds its solve state in flops:
   the substitution accumulators and Z copy (4,416 bits), three LDL solve
   slots (3 × 1,037 bits), the output stage's copy of X (1,280 bits) and the
   build matrices. Each is read and written on several ports in one cycle and
@@ -95,15 +97,20 @@ Missed targets
   RE position per cycle needs. Sharing them would halve the rate of pass 2 or
   detection, about 6,500 cycles more for pass 2 of use case 1.
 
-* Hold at BC in the ckd_cmd layout. ``make pnr-ckd_cmd`` routes every net
-  with no router violation and meets setup, recovery and removal at both
-  corners and hold at WC, but fails hold at BC by 6.5 ps (−11.9 ps over all
-  endpoints), from ``desc_beat_i`` into the write data of the descriptor queue
-  macro. Hold repair after global routing leaves 20 ps on every endpoint, and
-  routing takes more from this path. A register on the descriptor beats ahead
-  of the queue write would launch the path from a flop of the unit instead of
-  the port, and was not built.
-
+* Layouts of ``make pnr`` that do not pass or were not run on the present
+  design. ckd_ls routes every net and meets setup, hold, recovery and removal
+  at both corners, but detailed routing leaves 2 violations, so
+  ``make pnr-ckd_ls`` fails. Detailed routing of ckd_cov was stopped after
+  four iterations with 15 violations. ckd_llr, ckd_eq and ckd_tdec were
+  taken through global routing only, and ckd_dma, ckd_fint, the five
+  ``ckd_tdec_stage`` slots and the five ckd_wgt parts were not run, for lack
+  of machine time. ckd_dmrs was not run again with the present flow
+  settings. The synthesis chapter gives the figures of each.
+* Layout of ckd_cmd. Its detailed routing has not finished on the present
+  RTL, which writes descriptor beats into the queue RAM from flops instead of
+  from the port. The earlier layout failed hold at BC by 6.5 ps at that RAM.
+  ``make pnr-ckd_cmd`` passes clock tree synthesis and global routing with
+  every endpoint at 20 ps of hold slack or more.
 * The float model without CPE correction must show at least ten times the
   raw BER of the corrected model on the phase-noise channel. The four-layer
   definition ``ptrs_four_layers`` shows 4.8 times (49,224 against 10,238 bit
@@ -114,6 +121,19 @@ Missed targets
 
 Weaknesses
 ----------
+
+* After clock tree synthesis ckd_llr and ckd_eq at the reduced size keep
+  70.5 ps and 76.4 ps of setup slack at WC, the least of the layouts, on
+  paths that routing can lengthen.
+* The lane-built logic of a reduced configuration runs in simulation only in
+  the one-antenna, one-layer build of ``make formal-sim`` and in the 5-PRB
+  build of the ckd_tdec bench. The benches of ckd_eq, ckd_llr and ckd_wgt run
+  at the default configuration only.
+* A descriptor beat read from the queue RAM before its delayed write would
+  show at the ports only where it changes a field in use. The last beat of a
+  descriptor is reserved whole, and no test aims the head read at the cycle
+  of the last beat's write. The ``port_shared`` assertion of ckd_cmd_ring
+  checks that the two never meet.
 
 * The light model of the top-level proofs fixes the PT-RS fields of its
   descriptor at zero, so the light job limit is not proven for a job with

@@ -181,9 +181,9 @@ the timing of ``ckd_top``.
      - Macros
      - Macro bits
    * - ckd_cmd
-     - 46,504
-     - 9,759
-     - 7,026
+     - 47,381
+     - 9,915
+     - 7,290
      - 3
      - 40,960
    * - ckd_cov
@@ -205,8 +205,8 @@ the timing of ``ckd_top``.
      - 2
      - 131,072
    * - ckd_eq
-     - 200,527
-     - 48,508
+     - 198,639
+     - 48,386
      - 9,933
      - 28
      - 499,712
@@ -217,8 +217,8 @@ the timing of ``ckd_top``.
      - 20
      - 98,304
    * - ckd_llr
-     - 118,658
-     - 13,424
+     - 119,677
+     - 13,515
      - 5,027
      - 0
      - 0
@@ -241,15 +241,15 @@ the timing of ``ckd_top``.
      - 13
      - 679,936
    * - ckd_wgt
-     - 339,699
-     - 40,203
+     - 326,934
+     - 39,032
      - 20,863
      - 2
      - 8,192
    * - total
-     - 1,598,711
-     - 297,056
-     - 96,884
+     - 1,585,954
+     - 296,010
+     - 97,148
      - 198
      - 2,370,048
    * - budget
@@ -259,7 +259,7 @@ the timing of ``ckd_top``.
      -
      -
 
-The block is 1.33 times the cell budget and 1.21 times the flip-flop budget,
+The block is 1.32 times the cell budget and 1.21 times the flip-flop budget,
 a missed target listed in the known issues.
 
 .. list-table:: ``ckd_top`` timing before placement (``make synth``)
@@ -269,17 +269,17 @@ a missed target listed in the known issues.
    * - Figure
      - Value
    * - Worst setup slack at WC
-     - 779.4 ps
+     - 757.7 ps
    * - Total negative setup slack
      - 0 ps
    * - Worst hold slack at WC (BC)
      - −27.7 ps (−52.9 ps)
    * - Worst clock gate enable slack
-     - 1,724.6 ps
+     - 1,691.6 ps
 
 The block meets setup at 2,777 ps before placement on every timed path. The
 worst register-to-register path runs from the build controller of ckd_wgt
-into one of its lane multipliers, 50 cells deep. The worst hold paths before
+into one of its lane multipliers, 52 cells deep. The worst hold paths before
 placement are at ports: a flop of the register file of ckd_cmd that drives
 ``lite_rsp_o`` directly (−52.9 ps at BC), and ``axi_rsp_i`` straight into a
 flop of ckd_dma (−27.7 ps at WC). Hold is closed by the layout flow (see
@@ -294,53 +294,53 @@ flop of ckd_dma (−27.7 ps at WC). Hold is closed by the layout flow (see
      - Depth
      - Start and end
    * - ports
-     - 889.8
-     - 23
+     - 857.1
+     - 24
      - ``u_dma/u_seq.u_lane.cursor_q[0]$_DFFE_PN0P_/QN`` to ``axi_req_o[79]``
    * - ckd_cmd
-     - 1,199.7
-     - 14
-     - ``lite_req_i[1]`` to ``u_cmd/u_ring.dring_cons_o[13]$_DFFE_PN0P_/D``
+     - 1,171.4
+     - 15
+     - ``lite_req_i[1]`` to ``u_cmd/u_ring.dring_cons_o[5]$_DFFE_PN0P_/D``
    * - ckd_cov
      - 1,577.6
      - 29
      - ``u_cov/u_norm.inverse_q[1]$_DFFE_PP_/Q`` to ``u_cov/u_norm.g_lane[1].low_q[30]$_DFFE_PP_/D``
    * - ckd_dma
-     - 1,113.4
+     - 1,113.6
      - 20
      - ``axi_rsp_i[264]`` to ``u_dma/u_ptrs.next_q[38]$_DFFE_PN0P_/D``
    * - ckd_dmrs
-     - 1,692.0
+     - 1,671.1
      - 25
      - ``u_dma/u_ptrs.data_out_q[5]$_DFFE_PN0P_/QN`` to ``u_dmrs/u_skid.skid_q[18]$_DFFE_PP_/D``
    * - ckd_eq
-     - 1,212.5
-     - 41
-     - ``u_eq/u_cpe.angle_state_q[4]$_DFF_PN0_/QN`` to ``u_eq/u_cpe.u_cordic.x_o[13]$_DFFE_PP_/D``
+     - 1,195.4
+     - 39
+     - ``u_eq/_376052_/Q`` to ``u_eq/g_layer_path[3].u_layer.biased_re_q[26]$_DFFE_PP_/D``
    * - ckd_fint
      - 960.3
      - 45
      - ``u_tint/ready_prbs_q[0]$_DFFE_PN0P_/QN`` to ``u_fint/u_ramp.g_restore[0].u_rotate.u_sincos.g_angle[0].g_quarter.sin_q[5]$_SDFFCE_PP1P_/D``
    * - ckd_llr
-     - 1,241.0
-     - 39
-     - ``u_cmd/u_seq.decode_desc_o[262]$_DFFE_PP_/Q`` to ``u_llr/g_layer[0].u_demap.g_dim[0].g_bit[0].product_q[29]$_DFFE_PP_/D``
+     - 1,230.8
+     - 41
+     - ``u_cmd/u_seq.decode_desc_o[325]$_DFFE_PP_/Q`` to ``u_llr/g_layer[1].u_demap.g_dim[0].g_bit[0].product_q[32]$_DFFE_PP_/D``
    * - ckd_ls
-     - 1,105.5
+     - 1,084.6
      - 42
      - ``u_dma/u_ptrs.data_out_q[5]$_DFFE_PN0P_/QN`` to ``u_ls/u_rotate.g_slot[0].phase_low_q[17]$_DFFE_PP_/D``
    * - ckd_tdec
      - 1,234.8
      - 37
-     - ``u_tdec/u_plan.length_o[25]$_SDFF_PN0_/Q`` to ``u_tdec/g_stage[3].u_stage.u_bfly.imag_q[133]$_DFFE_PP_/D``
+     - ``u_tdec/u_plan.length_o[25]$_SDFF_PN0_/Q`` to ``u_tdec/g_stage[3].g_built.u_stage.u_bfly.imag_q[133]$_DFFE_PP_/D``
    * - ckd_tint
      - 1,227.1
      - 35
      - ``u_tint/tag_q[13]$_DFF_PN0_/QN`` to ``u_tint/g_layer[1].product_b_q[30]$_DFFE_PP_/D``
    * - ckd_wgt
-     - 779.4
-     - 50
-     - ``u_wgt/u_build.u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build.g_lane[2].k2_q[30]$_DFFE_PP_/D``
+     - 757.7
+     - 52
+     - ``u_wgt/u_build.u_ctrl.step_o[1]$_DFFE_PN0P_/QN`` to ``u_wgt/u_build.g_lane[1].k2_q[28]$_DFFE_PP_/D``
 
 Memory choices
 --------------
@@ -359,16 +359,60 @@ macro each, as the leaf library chapter describes.
 Layout
 ------
 
-``make pnr`` places and routes units of ``ckd_top`` as tops of their own
-with the stock OpenROAD flow for ASAP7, from synthesis through detailed
+``make pnr`` places and routes every unit of ``ckd_top`` as tops of their
+own with the stock OpenROAD flow for ASAP7, from synthesis through detailed
 routing and the flow's final report, in which OpenRCX extracts the routed
 parasitics. The run reads ``syn/pnr_config.mk``, which includes
-``syn/config.mk``, and the constraints of synthesis, so the netlist of a
-layout run is that of ``make synth SYNTH_TOPS=<unit>``. The target is in
+``syn/config.mk``, and the constraints of synthesis. The target is in
 ``syn/pnr.mk`` and every file the flow writes goes to ``build/pnr/``.
-``PNR_TOPS`` names the units (``ckd_dmrs ckd_cmd`` by default),
-``make pnr-<unit>`` runs one, and each run uses ``PNR_CORES`` threads (four
-by default).
+``PNR_TOPS`` names the layouts (all 20 by default), ``make pnr-<layout>``
+runs one, and each run uses ``PNR_CORES`` threads (four by default).
+``make pnr`` runs the layouts one after another, because detailed routing
+takes most of the memory of a 24 GB machine, and fails at the end if any of
+them failed.
+
+ckd_dmrs and ckd_cmd are laid out whole. Every other unit is past 40,000
+cells and is laid out at a reduced size. The configuration ``CfgLayout`` of
+``syn/ckd_layout_pkg.sv`` (one antenna lane and one layer lane, every other
+field at its default) is given to the unit as its ``Cfg`` parameter. The
+unit then builds one lane of each lane array, keeps the ports of four lanes
+and ties the outputs of the lanes it does not build to zero. ckd_tdec and
+ckd_wgt hold most of their logic outside their lanes and are split further.
+
+.. list-table:: Layouts of ``make pnr``
+   :header-rows: 1
+   :widths: 32 20 48
+
+   * - Layout
+     - Configuration
+     - Logic
+   * - ``ckd_dmrs``, ``ckd_cmd``
+     - default
+     - the whole unit
+   * - ``ckd_dma``, ``ckd_tint``, ``ckd_llr``, ``ckd_ls``, ``ckd_eq``,
+       ``ckd_cov``, ``ckd_fint``
+     - ``CfgLayout``
+     - the unit with one antenna lane and one layer lane
+   * - ``ckd_tdec``
+     - ``CfgLayoutTdec`` (``CfgLayout`` with ``MaxPrbs`` 1)
+     - the unit with its first transform stage (slot 0), which is all that a
+       one-PRB transform uses
+   * - ``ckd_tdec_stage.slot1`` to ``ckd_tdec_stage.slot5``
+     - ``Slot`` 1 to 5
+     - one transform stage each, as ckd_tdec builds it at the default size
+   * - ``ckd_wgt_seq``
+     - default
+     - the request sequencer of ckd_wgt
+   * - ``ckd_wgt_build``, ``ckd_wgt_ldl``, ``ckd_wgt_subst``,
+       ``ckd_wgt_out``
+     - ``CfgLayout``
+     - one solve stage of ckd_wgt each, with one antenna and one layer lane
+
+The logic of ``ckd_wgt.sv`` itself (its tag FIFO, the channel RAM, the slope
+and report sums and the idle logic) and the top's own logic of ``ckd_top``
+(reset synchronizer, clock gates and interrupt register) are in no layout.
+ckd_wgt keeps more than 90,000 cells at ``CfgLayout``, because its solve
+stages are sized for four antennas whatever the lanes built.
 
 .. list-table::
    :header-rows: 1
@@ -380,18 +424,24 @@ by default).
      - A square core at 40% utilization (``CORE_UTILIZATION``) with a 2 µm
        margin. The RAM macros take most of a unit's area, and at 40% the
        standard cells fill between a fifth and a third of the rows left
-       beside the macros and their 2 µm halos.
+       beside the macros and their 2 µm halos. The core of ckd_cmd is at 30%,
+       because the hold buffers behind its 3,969 output bits, four or five
+       per bit, crowd the rows along its pins, and at 40% detailed placement
+       after clock tree synthesis could not place 24 of them.
    * - Placement
      - The platform's placement density of 0.60 and its pin layers (M4 and
-       M5). Pins and macros are placed by the flow.
+       M5). Pins and macros are placed by the flow. A reduced unit keeps the
+       ports of every lane, more pins than its core perimeter holds at the
+       flow's two tracks between pins, so its pins may sit on adjacent
+       tracks (``PLACE_PINS_ARGS``).
    * - Timing repair
      - The flow's repair of every violating endpoint. Hold is repaired after
        clock tree synthesis and after global routing on estimated wires, so it
        keeps 20 ps in hand (``HOLD_SLACK_MARGIN``) for the routed parasitics.
        ``syn/pnr_hold_repair.tcl`` raises the cap on hold buffers from the
-       flow's 20% of the instances to 40%, because ckd_cmd drives about 4,000
-       output bits straight from flops and every one needs the hold allowance
-       of the port delays.
+       flow's 20% of the instances to 40%, because every output bit of a unit
+       driven straight from a flop needs the hold allowance of the port
+       delays.
    * - Reports
      - ``syn/pnr_timing.tcl`` runs in the flow after clock tree synthesis
        and after the final report.
@@ -404,106 +454,136 @@ placement, and its recovery and removal checks at every asynchronous set and
 clear pin are timed from the clock tree onwards.
 
 The timing script writes ``4_cts_timing.rpt`` and ``6_finish_timing.rpt``
-to ``build/pnr/reports/asap7/<unit>/base/``. Each holds the standard cell
-count and area (fill, tap and decap cells left out), the macro count and
-area, the core area and utilization, and at both corners the worst and total
-negative setup and hold slack over the data pins, the worst setup and hold
-paths and the worst recovery and removal paths into the asynchronous set and
-clear pins. The routed report also counts the signal nets with two or more
-terminals and no wire. At the end of a run ``syn/pnr_report.py`` prints per
-unit these figures, the reset checks of both reports, the router's violation
-count from ``5_2_route.json`` and the total power at each corner from the
-power section of the flow's ``6_finish.rpt``. The power is that of the flow's
-default switching activity.
+to ``build/pnr/reports/asap7/<module>/<variant>/``, where the variant is
+``base`` or the part of the layout name after the dot. Each holds the
+standard cell count and area (fill, tap and decap cells left out), the macro
+count and area, the core area and utilization, and at both corners the worst
+and total negative setup and hold slack over the data pins, the worst setup
+and hold paths and the worst recovery and removal paths into the asynchronous
+set and clear pins. The routed report also counts the signal nets with two or
+more terminals and no wire. At the end of a run ``syn/pnr_report.py`` prints
+per layout these figures, the reset checks of both reports, the router's
+violation count from ``5_2_route.json`` and the total power at each corner
+from the power section of the flow's ``6_finish.rpt``. The power is that of
+the flow's default switching activity.
 
-``make pnr-<unit>`` fails on a negative slack of any of the eight checks at
+``make pnr-<layout>`` fails on a negative slack of any of the eight checks at
 either corner, on an unrouted net and on a router violation, and also if a
 report is missing or incomplete, a section is missing or a line does not
-parse. ``make pnr-report-<unit>`` prints and checks the summary of a finished
-run again, and ``make pnr-report-<unit> PNR_STAGE=cts`` the figures after
-clock tree synthesis (timing, area and power of ``4_cts_final.rpt``) while the
-routing is still running.
+parse. ``make pnr-report-<layout>`` prints and checks the summary of a
+finished run again, and ``make pnr-report-<layout> PNR_STAGE=cts`` the
+figures after clock tree synthesis (timing, area and power of
+``4_cts_final.rpt``) while the routing is still running.
 
-``ckd_top`` is not placed and routed. The detailed routing of ckd_cmd took
-21.4 GB for its 46,504 synthesized cells, so the 1,598,711 cells and macros
-of ``ckd_top`` would need about 700 GB by the same measure, against the 24 GB
-of the build machines. The timing of the whole block is the synthesis figure
-above.
+``ckd_top`` is not placed and routed whole. Detailed routing of ckd_cmd took
+21.4 GB for its 46,504 synthesized cells, so the 1,585,954 cells and macros
+of ``ckd_top`` would need about 700 GB by the same measure. The timing of
+the whole block is the synthesis figure above.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below come from ``make pnr`` runs of the present RTL and
-constraints at 2,777 ps, as printed by ``syn/pnr_report.py``. The setup and
-hold slacks are those of the data pins, and the reset checks those of the
-asynchronous set and clear pins. Cells are standard cells without fill, tap
-and decap cells. Both units are routed. ckd_dmrs passes every check.
-``make pnr-ckd_cmd`` fails on the hold check at BC.
+The figures below come from ``make pnr-<layout>`` runs of the present RTL,
+configuration and constraints at 2,777 ps, as printed by
+``syn/pnr_report.py``. The setup and hold slacks are those of the data pins,
+and the reset checks those of the asynchronous set and clear pins. Cells are
+standard cells without fill, tap and decap cells. Only ckd_tint has run
+through and passed every check. ckd_ls meets timing at both corners with
+every net routed and fails on two router violations that detailed routing
+left. The other layouts were not routed on the present design.
 
-.. list-table:: Units after layout (``make pnr``)
+.. list-table:: Routed layouts (``make pnr``)
    :header-rows: 1
    :widths: 40 30 30
 
    * - Figure
-     - ckd_cmd
-     - ckd_dmrs
+     - ckd_tint
+     - ckd_ls
    * - Setup WNS at WC (BC)
-     - 426.3 ps (698.7 ps)
-     - 578.3 ps (809.0 ps)
+     - 652.0 ps (849.5 ps)
+     - 522.6 ps (803.2 ps)
    * - Setup TNS at WC and BC
      - 0.0 ps
      - 0.0 ps
    * - Hold WNS at BC (WC)
-     - −6.5 ps (65.6 ps), failed
-     - 9.6 ps (70.8 ps)
-   * - Hold TNS at BC
-     - −11.9 ps
-     - 0.0 ps
+     - 9.7 ps (66.6 ps)
+     - 11.7 ps (67.3 ps)
    * - Reset recovery at WC (BC)
-     - 1,055.7 ps (1,480.5 ps)
-     - 1,246.2 ps (1,533.1 ps)
+     - 1,574.8 ps (1,735.1 ps)
+     - 1,663.8 ps (1,789.7 ps)
    * - Reset removal at BC (WC)
-     - 41.7 ps (124.5 ps)
-     - 14.9 ps (33.5 ps)
-   * - Hold buffers added after clock tree synthesis and after global routing
-     - 12,810 and 1,242
-     - 1,382 and 10
+     - 34.1 ps (95.9 ps)
+     - 40.3 ps (123.6 ps)
    * - Unrouted nets
      - 0
      - 0
    * - Router DRC violations
-     - 0, and no antenna violation
-     - 0, and no antenna violation
+     - 0
+     - 2, failed
    * - Utilization of the core
-     - 46.1% of 24,321.0 µm²
-     - 40.9% of 23,288.0 µm²
+     - 40.8% of 12,713.0 µm²
+     - 42.0% of 9,632.4 µm²
    * - Cells
-     - 63,883, 7,757.6 µm²
-     - 31,357, 3,935.4 µm²
+     - 27,149, 3,015.9 µm²
+     - 33,472, 4,045.8 µm²
    * - Macros
-     - 3, 3,463.3 µm²
-     - 2, 5,586.0 µm²
+     - 7, 2,168.4 µm²
+     - 0
    * - Total power at WC (BC)
-     - 8.85 mW (12.00 mW)
-     - 6.26 mW (8.71 mW)
-   * - Wall time and peak memory of the run
-     - 1 h 13 min, 21.4 GB
-     - 38 min, 12.8 GB
+     - 14.0 mW (18.0 mW)
+     - 25.6 mW (41.6 mW)
+   * - Peak memory of detailed routing
+     - 9.1 GB
+     - 9.8 GB
 
-The hold failure of ckd_cmd is at the write data of the descriptor queue
-macro. ``desc_beat_i`` reaches ``wd_in`` through hold buffers only, and the
-macro needs 50 ps of hold. Repair after global routing left every endpoint
-at 20.0 ps or more, and routing took at least 26.5 ps from this path
-(−6.5 ps at ``desc_beat_i[11]``, −11.9 ps over all endpoints). The worst
-setup path of each unit runs from an input to an output through the unit
-(``unit_idle_i`` to ``clk_en_o`` in ckd_cmd, ``pilot_cmd_i`` to
-``pilot_cmd_ready_o`` in ckd_dmrs), and spends both port budgets. The worst
-hold path of ckd_dmrs runs from a flop to ``seq_fill_ready_o``. Most hold
-buffers of ckd_cmd sit behind its 3,969 output bits, each of which needs
-the output hold allowance.
+ckd_cmd writes each descriptor beat into its queue RAM from flops of its own,
+so no input reaches a RAM pin straight. Its layout on this RTL passed clock
+tree synthesis and global routing, with hold repaired to at least 20 ps on
+every endpoint by 16,471 and 1,249 hold buffers. Its detailed routing has not
+finished on this RTL, so the hold failure of its earlier layout at the
+descriptor queue (−6.5 ps at BC) is not yet shown to be gone.
 
-A run's time is the sum of its steps. The synthesis and placement of ckd_cmd
-ran on two threads, its clock tree and global routing on three and the rest
-on six (``PNR_CORES=6``). ckd_dmrs ran on five and six threads. The peak is
-that of detailed routing, which converged in five iterations for ckd_cmd and
-in four for ckd_dmrs.
+.. list-table:: Layouts not routed, after clock tree synthesis (``make pnr-report-<layout> PNR_STAGE=cts``)
+   :header-rows: 1
+   :widths: 16 24 24 18 18
+
+   * - Layout
+     - Setup WNS at WC (BC)
+     - Hold WNS at BC (WC)
+     - Cells
+     - Macros
+   * - ckd_cmd
+     - 655.8 ps (842.8 ps)
+     - 20.0 ps (59.1 ps)
+     - 66,930
+     - 3
+   * - ckd_cov
+     - 407.3 ps (812.6 ps)
+     - 20.0 ps (65.1 ps)
+     - 44,363
+     - 7
+   * - ckd_llr
+     - 70.5 ps (712.9 ps)
+     - 20.0 ps (52.8 ps)
+     - 37,650
+     - 0
+   * - ckd_eq
+     - 76.4 ps (590.4 ps)
+     - 20.0 ps (49.6 ps)
+     - 55,322
+     - 24
+   * - ckd_tdec
+     - 1,004.2 ps (1,458.0 ps)
+     - 20.0 ps (49.4 ps)
+     - 44,872
+     - 47
+
+Detailed routing of ckd_cov was stopped after four iterations, with 15
+violations left and 17.1 GB in use, to free the machine for ckd_cmd. ckd_llr,
+ckd_eq and ckd_tdec were taken through global routing and not routed. The
+layouts of ckd_dma, ckd_fint, the five ``ckd_tdec_stage`` slots and the five
+ckd_wgt parts have not been run, and ckd_dmrs has not been run again since
+the layout settings above were extended to the other units. Its last routed
+run, on the same RTL and constraints, passed every check (setup WNS 578.3 ps
+at WC, hold WNS 9.6 ps at BC), and has not been repeated with the present
+flow settings.

@@ -757,6 +757,8 @@ Bench       Seeds         Checks beyond the common ones
                           of the report's reciprocal before its recorded run.
 ``tdec``    1, 2          All 53 sizes N = 2^a·3^b·5^c up to 273, bit for bit against the
                           fixed-point model and below −55 dB of error against ``numpy.fft`` (DR-15).
+                          A second build at ``MaxPrbs`` 5, which leaves out stage slots 2 to 4,
+                          runs the 5 sizes up to 5 PRBs.
 ==========  ============  ======================================================================
 
 Low-power rules

@@ -67,12 +67,10 @@ yet, so the version stays 1.0 until both are complete. This RTL has:
 
 - the `make synth` figures of the whole block at 2,777 ps in the results
   table and the synthesis chapter;
-- ckd_dmrs laid out at 2,777 ps with every net routed, no router DRC
-  violation and no negative setup, hold, recovery or removal slack at WC and
-  BC (`make pnr`);
-- ckd_cmd laid out at 2,777 ps with every net routed and no router DRC
-  violation, but with a hold slack of −6.5 ps at BC (`make pnr`, a missed
-  target in the known issues);
+- every unit in `make pnr`, ckd_dmrs and ckd_cmd whole and the others at a
+  reduced size, of which ckd_tint passes every check at 2,777 ps and the
+  other layouts fail or were not run on the present design (a missed target
+  in the known issues);
 - no data corruption or hang in the known issues.
 
 Version 1.0 was also released with its synthesized netlists in simulation:
@@ -85,22 +83,24 @@ not been repeated on the RTL with PT-RS.
 These stay listed in the known issues:
 
 - the whole ckd_top netlist is not simulated in one piece, because its
-  1,598,711 cells would need about 15 GB in Icarus and more in Verilator;
+  1,585,954 cells would need about 15 GB in Icarus and more in Verilator;
 - undecided proofs: the completion bound of a one-PRB job (1,100 cycles), the
   light job limit of the interface chapter (740 cycles, checked in
   simulation), the pass 2 bound, and five of the 23 gate assertions (pilot,
   slope, resid, resid_est and chan), which hold in every simulation;
 - the size and leakage budget of the architecture;
-- the hold miss of the ckd_cmd layout;
-- layout of ckd_dma and the larger units, and of the whole block.
+- the layouts that fail or were not run, and the own logic of ckd_wgt and
+  ckd_top, which is in no layout.
 
-`make pnr` lays out ckd_dmrs (29,581 cells) and ckd_cmd (46,504 cells) whole,
-as tops of their own. ckd_cmd is past 40,000 cells and is still laid out
-whole, because its detailed routing fits the build machines (21.4 GB at six
-threads). The other units and the whole block are synthesized and timed only
-(`make synth`). The next smallest unit, ckd_dma, with 72,882 cells, would
-need about 31 to 34 GB by the same measures against the 24 GB of the build
-machines, and it was not run.
+`make pnr` lays out every unit as a top of its own, one after another, and
+fails at the end if any layout fails. ckd_dmrs and ckd_cmd are laid out whole.
+The other units are past 40,000 cells and are laid out at the reduced
+configuration of `syn/ckd_layout_pkg.sv`, with one antenna lane and one layer
+lane. ckd_tdec is laid out at one PRB, which builds its first transform
+stage, and its other five stages as tops of their own. ckd_wgt is laid out as
+its sequencer and its four solve stages. The synthesis chapter lists the 20
+layouts and their results. The whole block is synthesized and timed only
+(`make synth`).
 
 ## Build and test
 
@@ -121,7 +121,7 @@ the proof harness in simulation and every mutant.
 
 `make formal` runs every proof, `make accuracy` the full accuracy sweep,
 `make synth` the OpenROAD flow's synthesis of the whole block for ASAP7, and
-`make pnr` the layout of ckd_dmrs and ckd_cmd as tops of their own, and
+`make pnr` the layout of every unit as described above, and
 `make gate-sim` the synthesized netlists in simulation (`GATE_PARTS` names
 the netlists, the rest of ckd_top stays RTL). The
 tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy,
@@ -168,7 +168,8 @@ OpenROAD-flow-scripts, Verible and Python 3.11 with NumPy.
 | Reset from X in Icarus, every control output known from the first cycle after reset, and an access in that cycle (netlists of version 1.0) | pass with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL, the whole ckd_top not run | `make gate-sim` |
 | The `one_prb` model case with a netlist in place of its RTL (netlists of version 1.0) | pass in 3,485 cycles with the netlist of the top's own logic and with each of the 11 unit netlists in place of its RTL (ckd_wgt with `GATE_VERILATOR_FLAGS=-fno-dfg`, 9.8 GB); the whole ckd_top not run | `make gate-sim` |
 | Job after an abort at any point, and jobs after a flush | identical to the model and to the solo run at all 1,901 abort points of 16 runs, and every job of 8 flush runs matches the model | `make tb-abort-sweep` |
-| Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,598,711 cells and macros, 96,884 flip-flops (missed, known issues) | `make synth` |
-| Setup and hold at 2,777 ps before placement | setup met, worst slack 779.4 ps at WC; hold −27.7 ps (WC) and −52.9 ps (BC) at ports, closed by the layout flow | `make synth` |
-| ckd_cmd layout at 2,777 ps, routed | setup WNS 426.3 ps (WC) and 698.7 ps (BC), hold WNS 65.6 ps (WC) and −6.5 ps (BC, missed, known issues), reset recovery 1,055.7 ps (WC) and 1,480.5 ps (BC), removal 124.5 ps (WC) and 41.7 ps (BC), 0 unrouted nets, 0 router DRC violations, 1 h 13 min at 21.4 GB peak | `make pnr`, ckd_cmd |
-| ckd_dmrs layout at 2,777 ps, routed | setup WNS 578.3 ps (WC) and 809.0 ps (BC), hold WNS 70.8 ps (WC) and 9.6 ps (BC), reset recovery 1,246.2 ps (WC) and 1,533.1 ps (BC), removal 33.5 ps (WC) and 14.9 ps (BC), 0 unrouted nets, 0 router DRC violations, 38 min at 12.8 GB peak | `make pnr`, ckd_dmrs |
+| Whole block before placement, budget 1.2 million cells and macros and 80,000 flip-flops | 1,585,954 cells and macros, 97,148 flip-flops (missed, known issues) | `make synth` |
+| Setup and hold at 2,777 ps before placement | setup met, worst slack 757.7 ps at WC; hold −27.7 ps (WC) and −52.9 ps (BC) at ports, closed by the layout flow | `make synth` |
+| ckd_tint layout at 2,777 ps, reduced size, routed | setup WNS 652.0 ps (WC) and 849.5 ps (BC), hold WNS 66.6 ps (WC) and 9.7 ps (BC), reset recovery 1,574.8 ps (WC), removal 34.1 ps (BC), 0 unrouted nets, 0 router DRC violations, 9.1 GB peak | `make pnr`, ckd_tint |
+| ckd_ls layout at 2,777 ps, reduced size, routed | setup WNS 522.6 ps (WC), hold WNS 11.7 ps (BC), 0 unrouted nets, 2 router DRC violations (missed, known issues), 9.8 GB peak | `make pnr`, ckd_ls |
+| ckd_cmd layout at 2,777 ps, whole | setup WNS 655.8 ps (WC), hold WNS 20.0 ps (BC) after clock tree synthesis; detailed routing not finished (known issues) | `make pnr-report-ckd_cmd PNR_STAGE=cts` |
