@@ -106,11 +106,12 @@ Missed targets
   ``ckd_tdec_stage`` slots and the five ckd_wgt parts were not run, for lack
   of machine time. ckd_dmrs was not run again with the present flow
   settings. The synthesis chapter gives the figures of each.
-* Layout of ckd_cmd. Its detailed routing has not finished on the present
-  RTL, which writes descriptor beats into the queue RAM from flops instead of
-  from the port. The earlier layout failed hold at BC by 6.5 ps at that RAM.
-  ``make pnr-ckd_cmd`` passes clock tree synthesis and global routing with
-  every endpoint at 20 ps of hold slack or more.
+* Layout of ckd_cmd. Its detailed routing has not been completed on the
+  present RTL, which writes descriptor beats into the queue RAM from flops
+  instead of from the port. The earlier layout failed hold at BC by 6.5 ps at
+  that RAM. ``make pnr-ckd_cmd`` passes clock tree synthesis and global
+  routing with every endpoint at 20 ps of hold slack or more, and its
+  detailed routing held 20.9 GB at four threads in its first iteration.
 * The float model without CPE correction must show at least ten times the
   raw BER of the corrected model on the phase-noise channel. The four-layer
   definition ``ptrs_four_layers`` shows 4.8 times (49,224 against 10,238 bit

@@ -540,8 +540,11 @@ ckd_cmd writes each descriptor beat into its queue RAM from flops of its own,
 so no input reaches a RAM pin straight. Its layout on this RTL passed clock
 tree synthesis and global routing, with hold repaired to at least 20 ps on
 every endpoint by 16,471 and 1,249 hold buffers. Its detailed routing has not
-finished on this RTL, so the hold failure of its earlier layout at the
-descriptor queue (−6.5 ps at BC) is not yet shown to be gone.
+been completed on this RTL. At four threads it held 20.9 GB in its first
+iteration, with 5,878 violations open at 70% of the design, which leaves no
+room for other work on a 24 GB machine. The hold failure of the earlier
+ckd_cmd layout at the descriptor queue (−6.5 ps at BC) is therefore not yet
+shown to be gone.
 
 .. list-table:: Layouts not routed, after clock tree synthesis (``make pnr-report-<layout> PNR_STAGE=cts``)
    :header-rows: 1
