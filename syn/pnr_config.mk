@@ -7,7 +7,6 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 # slots are laid out as ckd_tdec_stage tops of their own, one flow variant
 # each (slot1 to slot5). ckd_wgt stays past 90,000 cells at the reduced
 # configuration and is laid out stage by stage, its sequencer at full size.
-CKD_LAYOUT_WHOLE = ckd_dmrs ckd_cmd
 CKD_LAYOUT_REDUCED = ckd_dma ckd_tint ckd_llr ckd_ls ckd_eq ckd_cov ckd_fint \
   ckd_wgt_build ckd_wgt_ldl ckd_wgt_subst ckd_wgt_out
 export VERILOG_FILES := $(VERILOG_FILES) $(CKD_SYN_DIR)/ckd_layout_pkg.sv
